@@ -1,0 +1,163 @@
+# Keene-TLB lint, elaboration, tests and synthesis
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+MAKEFLAGS += --no-print-directory
+.DEFAULT_GOAL := ci
+
+JOBS ?= $(shell nproc)
+TOP := kt_top
+KT_F ?= rtl/kt.f
+KT_SIM_F ?= rtl/kt_sim.f
+MACRO_MODELS := rtl/lib/sim/fakeram7_128x64.sv
+LINT_WAIVERS := rtl/lint_waivers.vlt
+SV_FILES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
+VERIBLE_FLAGS := --column_limit=100 --indentation_spaces=2
+
+# Tests
+TESTS ?=
+TEST_TIMEOUT ?= 300
+UNITS := $(sort $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/*.sv))))
+TOP_TB_FILES = $(filter %_pkg.sv,$(wildcard dv/ref/*.sv)) \
+  $(filter-out %_pkg.sv,$(wildcard dv/ref/*.sv)) \
+  $(filter %_pkg.sv,$(wildcard dv/tb/*.sv)) \
+  $(filter-out %_pkg.sv,$(wildcard dv/tb/*.sv))
+unit_tb_files = $(filter %_pkg.sv,$(wildcard dv/unit/$(1)/*.sv)) \
+  $(filter-out %_pkg.sv,$(wildcard dv/unit/$(1)/*.sv))
+
+# Random initial state comes from --x-initial unique with +verilator+rand+reset+2
+# at run time. Warnings stay visible in each build log but do not stop a build.
+SIM_FLAGS := --cc --exe --main --timing --assert -Wno-fatal \
+  --x-assign unique --x-initial unique
+
+# A selection of tests builds only the testbenches it needs
+ifneq ($(strip $(TESTS)),)
+  BUILD_UNITS := $(filter $(patsubst tb_%,%,$(filter tb_%,$(TESTS))),$(UNITS))
+  BUILD_TOP := $(if $(filter-out tb_%,$(TESTS)),$(if $(wildcard dv/tb/*.sv),yes))
+else
+  BUILD_UNITS := $(UNITS)
+  BUILD_TOP := $(if $(wildcard dv/tb/*.sv),yes)
+endif
+TB_STAMPS := $(BUILD_UNITS:%=build/test/unit/%/built) $(if $(BUILD_TOP),build/test/top/built)
+
+.PHONY: ci lint lint-files lint-verilator lint-slang lint-format elab test test-build \
+  format model synth mutants mutants-ci FORCE
+
+# Every stage runs even when an earlier one fails, so the test summary is always seen
+ci:
+	@status=0; \
+	$(MAKE) lint || status=1; \
+	$(MAKE) elab || status=1; \
+	$(MAKE) test || status=1; \
+	exit $$status
+
+# Lint
+lint: lint-files lint-verilator lint-slang lint-format
+
+lint-files:
+	@status=0; \
+	for file in $$(find rtl -name '*.sv' -not -path 'rtl/lib/sim/*' -not -path 'rtl/sva/*' | sort); do \
+	  grep -qxF "$$file" $(KT_F) || { echo "LINT $$file is not in $(KT_F)"; status=1; }; \
+	done; \
+	for file in $$(find rtl/lib/sim rtl/sva -name '*.sv' 2>/dev/null | sort); do \
+	  grep -qxF "$$file" $(KT_SIM_F) || { echo "LINT $$file is not in $(KT_SIM_F)"; status=1; }; \
+	done; \
+	for file in $$(grep -hE '^[^-+/].*\.sv$$' $(KT_F) $(KT_SIM_F)); do \
+	  test -f "$$file" || { echo "LINT $$file is listed but missing"; status=1; }; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "LINT file lists complete"; fi; \
+	exit $$status
+
+# The macro has no RTL, so lint reads its behavioural model for the port list
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(KT_F) $(MACRO_MODELS)
+	@echo "LINT verilator clean"
+
+lint-slang:
+	slang --top $(TOP) -Wextra -Werror -q -f $(KT_F) $(MACRO_MODELS)
+	slang --top $(TOP) -Wextra -Werror -q -f $(KT_SIM_F)
+	@echo "LINT slang clean"
+
+lint-format:
+	@status=0; \
+	for file in $(SV_FILES); do \
+	  verible-verilog-format $(VERIBLE_FLAGS) --verify "$$file" > /dev/null 2>&1 || \
+	    { echo "LINT $$file needs make format"; status=1; }; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "LINT format clean"; fi; \
+	exit $$status
+
+format:
+	verible-verilog-format $(VERIBLE_FLAGS) --inplace $(SV_FILES)
+
+# Elaboration
+elab:
+	@mkdir -p build/elab
+	@KT_F=$(KT_F) yosys -q -l build/elab/elab.log -c syn/elab.tcl || \
+	  { grep -i -A12 'error' build/elab/elab.log | head -n 60; exit 1; }
+
+# Tests
+test:
+	@rm -rf build/test/runs
+	@$(MAKE) -k -j$(JOBS) test-build || true
+	@JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) bash scripts/run_tests.sh $(TESTS)
+
+test-build: $(TB_STAMPS)
+
+build/test/unit/%/built: FORCE
+	@mkdir -p $(@D); rm -f $@
+	@echo "BUILD tb_$*"
+	@if verilator $(SIM_FLAGS) --top-module tb_$* -Mdir $(@D)/obj -o Vtb_$* \
+	    +incdir+dv/unit/$* -f $(KT_SIM_F) $(call unit_tb_files,$*) > $(@D)/build.log 2>&1 && \
+	  $(MAKE) -C $(@D)/obj -f Vtb_$*.mk >> $(@D)/build.log 2>&1; then \
+	  touch $@; \
+	else \
+	  echo "BUILD tb_$* failed, see $(@D)/build.log"; tail -n 20 $(@D)/build.log; \
+	fi
+
+build/test/top/built: FORCE
+	@mkdir -p $(@D); rm -f $@
+	@echo "BUILD tb_top"
+	@if verilator $(SIM_FLAGS) --top-module tb_top -Mdir $(@D)/obj -o Vtb_top \
+	    +incdir+dv/tb +incdir+dv/ref +incdir+dv/tests \
+	    -f $(KT_SIM_F) $(TOP_TB_FILES) > $(@D)/build.log 2>&1 && \
+	  $(MAKE) -C $(@D)/obj -f Vtb_top.mk >> $(@D)/build.log 2>&1; then \
+	  touch $@; \
+	else \
+	  echo "BUILD tb_top failed, see $(@D)/build.log"; tail -n 20 $(@D)/build.log; \
+	fi
+
+FORCE:
+
+# Model checking, outside CI
+model:
+	$(MAKE) -C dv/model
+
+# Synthesis and timing on ASAP7, outside CI
+SYNTH_DIR := build/synth
+ORFS = $(MAKE) -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYNTH_DIR) KT_F=$(CURDIR)/$(KT_F)
+
+synth:
+	@test -n "$${FLOW_HOME:-}" || { echo "SYNTH FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYNTH_DIR)
+	$(ORFS) synth
+	@$(ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p' > $(SYNTH_DIR)/lib_files.txt
+	@cp $(SYNTH_DIR)/reports/asap7/kt_top/base/synth_stat.txt $(SYNTH_DIR)/cells.txt
+	@grep -q 'design hierarchy' $(SYNTH_DIR)/cells.txt || \
+	  { echo "SYNTH no hierarchy section in synth_stat.txt"; exit 1; }
+	@status=0; cd $(SYNTH_DIR) && LIB_FILES="$$(cat lib_files.txt)" \
+	  NETLIST=results/asap7/kt_top/base/1_2_yosys.v SDC=$(CURDIR)/syn/constraints.sdc \
+	  sta -no_init -no_splash -exit $(CURDIR)/syn/timing.tcl > timing.txt 2>&1 || status=$$?; \
+	awk '/Count including submodules/ { blocks++ } \
+	  blocks == 1 && NF == 3 && $$1 ~ /^[0-9]+$$/ { print "SYNTH cells", $$1, "area", $$2, $$3 }' cells.txt; \
+	grep '^SYNTH' timing.txt || true; \
+	echo "Reports: $(SYNTH_DIR)/cells.txt, $(SYNTH_DIR)/timing.txt"; \
+	exit $$status
+
+# Mutants
+mutants:
+	bash dv/mutants/run.sh
+
+mutants-ci:
+	bash dv/mutants/run.sh --ci

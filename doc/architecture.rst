@@ -1,0 +1,175 @@
+Keene-TLB architecture
+======================
+
+Keene-TLB sits between four AXI4 clients and the interconnect and turns every
+client address into a physical address. Each client port has its own
+micro-TLB, so the common case (a hit) costs two cycles and never leaves the
+port. Misses go to a shared L2 TLB, and L2 misses go to a walker that runs up
+to eight nested Sv39-over-Sv39x4 walks at once through the table port. Four
+instances in the SoC behave as one TLB because they pass every invalidation
+and sync around a shootdown ring.
+
+.. code-block:: text
+
+    client 0..3 ──AXI4──> kt_utlb[0..3] ──AXI4──> downstream 0..3
+                             │   ▲
+                miss, prefetch   fill
+                             ▼   │
+       kt_ctx <────────> kt_l2tlb <────> kt_ptw ── kt_pwc
+      (descriptors)          ▲              │
+                             │              ▼
+    APB4 ──> kt_regs ──> kt_inv       table port (AXI4, 64-bit) <── kt_fault
+                         ▲    │
+               ring in ──┘    └──> ring out
+
+Units
+-----
+
+=========  =====  ===========================================================
+Unit       Count  Job
+=========  =====  ===========================================================
+kt_utlb    4      Client port: 32-entry micro-TLB, pending queue, prefetch,
+                  W hold buffer, per-ID order and error responses
+kt_ctx     1      16-entry stream descriptor cache, a secure and a normal set
+                  per entry
+kt_l2tlb   1      1,024-entry 4-way L2 in two SRAM banks, 64 superpage
+                  entries in flops, context table, answer bus to the ports
+kt_ptw     1      Eight walk slots on one pipeline, descriptor fetches, read
+                  side of the table port
+kt_pwc     1      32-entry stage-1 pointer cache, 64-entry stage-2 leaf cache
+kt_regs    1      APB4 register banks selected by PPROT[1]
+kt_inv     1      Command queues, invalidation broadcast, epochs and sync,
+                  ring node (not built yet)
+kt_fault   1      Fault queues in memory and interrupts (not built yet)
+=========  =====  ===========================================================
+
+Units talk through SystemVerilog interfaces (``kt_*_if``) whose payload types
+live in ``kt_pkg``. The top, ``kt_top``, has flat ports only and does nothing
+but connect. The RAM, clock gate and synchronizer sit behind the wrappers
+``kt_ram_sp``, ``kt_clock_gate`` and ``kt_sync``.
+
+What gets cached
+----------------
+
+Everything we cache is a *combined* entry from a client page to a physical
+page. It carries its context (world, stage enables, VMID and ASID) and the
+smaller of its two stage page sizes. For example, a 1 GiB stage-1 page
+mapped onto 4 KiB stage-2 pages caches as many 4 KiB entries, each of which
+remembers that its stage-1 page was 1 GiB. The permissions are ANDed across
+the stages (R, W, X, D), and U comes from stage 1.
+
+A global entry skips only the ASID compare. The world, the stage enables and
+the VMID are always compared, because the entry holds a stage-2 result that
+belongs to one guest, and because a stream without stage 1 must never pick up
+a stage-1 result made for another stream of the same guest.
+
+When a request fails its permission or D check on a cached entry, we don't
+try to work out the cause from the combined bits. The request sends its own
+L2 request marked ``no_merge``, the walker rewalks the page for that one
+access and reports the exact cause, stage and guest address.
+
+Micro-TLB hit path
+------------------
+
+The client handshake is cycle 0. In that cycle we match the stream ID against
+the 16 descriptor tags from kt_ctx, pick the world's set with AxPROT[1], and
+compare the page number against the 32 entries at each page size. The set
+and the match vector are registered with the request. In cycle 1 we compare
+the context, select the hit, check the permissions and the same-ID order and
+load the downstream register, so the request is valid downstream in cycle 2.
+The AR and AW channels have their own match logic into the shared entries,
+so a port translates one read and one write per cycle.
+
+A slot that is written in some cycle is masked out of every match computed
+before the write. Without this, a request that matched entry 7 in cycle 0
+could read the PPN of a different page that was filled into entry 7 at the
+end of cycle 0.
+
+Misses
+------
+
+A request that misses, or that has an older request of its own ID still
+waiting, goes into the port's pending queue. Hits of other IDs go past it.
+Requests to the same page share one L2 request, identified by a pending-page
+tag (eight per port). The L2 answers every accepted request exactly once on
+the port's fill bus, with no backpressure. A fill either installs a combined
+entry (and releases the waiting requests in arrival order per ID, ahead of new
+hits) or carries a fault that holds for every access to the page.
+
+The L2 pipeline runs as follows, counting from the client handshake:
+
+=====  =========================================================
+Cycle  Step
+=====  =========================================================
+1      Port misses and registers the L2 request
+2      L2 round-robin arbitration (demand ahead of prefetch) and
+       context-table lookup
+3      Superpage compare, SRAM address
+4      SRAM read of the four ways, way compare
+5      Fill flop drives the port's fill bus, port loads its
+       downstream register
+6      Request valid downstream
+=====  =========================================================
+
+An L2 hit therefore adds six cycles against a budget of eight.
+
+The L2 keeps valid, world, global and a 4-bit context tag of every SRAM
+entry in flops. A 16-entry context table maps a full context to its tag,
+which makes invalidation by world, VMID or ASID a flash clear. Walks carry
+the full context and look the tag up only when they install, so a walk that
+outlives its context's tag cannot install under a tag that now belongs to
+someone else.
+
+Walks
+-----
+
+kt_ptw holds eight walk slots that share one pipeline: each cycle one slot can
+look up the walk caches, check a returned PTE or issue a read. Each slot owns
+one ARID, so up to eight reads are outstanding and their data may return in
+any order. A cold nested walk reads 15 PTEs. The stage-1 pointer cache holds
+the physical address of the next stage-1 table, and the stage-2 leaf cache
+maps guest pages to physical pages, so a walk next to a recent one usually
+needs a single read.
+
+A miss to a page and context that a live walk already serves attaches to
+that walk instead of starting another. A walk started by a prefetch is
+speculative: if it faults with no demand request attached, the fault is
+returned to the L2 (so the prefetch's tag gets its answer) but nothing is
+recorded.
+
+Invalidation and consistency
+----------------------------
+
+Each unit applies an invalidation to its flop-held entries in the cycle that
+kt_inv broadcasts it. In the same cycle every carrier of a result of that
+world is marked stale: walks, L2 lookups, pending port requests, prefetches,
+the install queue and fills on their way to a port. A stale result still goes
+to the requests already waiting for it but is installed nowhere.
+
+An address invalidation in the L2 must read one SRAM set, and that read waits
+for the bank. From the broadcast until the set is cleared, every L2 lookup of
+that world is stale from its start. Otherwise a micro-TLB miss could hit the
+entry that is about to be cleared and refill the micro-TLB after the
+broadcast had already cleared it.
+
+Units count their outstanding work per epoch and report it to kt_inv, which
+completes a sync once every older epoch's count is zero. The details of the
+ring and the sync are in *Shootdown ring and sync protocol*.
+
+Unit interfaces
+---------------
+
+=================  =========================================================
+Interface          Carries
+=================  =========================================================
+kt_axi_if          AXI4 channels (client, downstream and table port)
+kt_apb_if          APB4 completer side
+kt_cfg_if          Per-world configuration from the registers
+kt_ctx_if          Descriptor table to the port's cycle-0 match, descriptor
+                   misses and the broadcast of arriving sets
+kt_desc_if         Descriptor fetches from kt_ctx to the walker
+kt_l2_req_if       One request per pending page and the fill bus back
+kt_walk_if         L2 misses to the walker and walk results back
+kt_inv_if          Invalidation apply pulse, epoch, per-epoch pending flags
+kt_fault_if        Fault records to kt_fault
+=================  =========================================================

@@ -1,0 +1,482 @@
+Keene-TLB interface specification
+=================================
+
+A Keene-TLB instance translates the addresses of four AXI4 clients from I/O
+virtual addresses to 40-bit physical addresses. Each client transaction is
+translated in the world named by its AxPROT[1] (0 secure, 1 normal), through
+the stream descriptor selected by its AxUSER[7:0], in up to two stages: Sv39
+(stage 1) over Sv39x4 (stage 2), as defined by the RISC-V privileged
+architecture, with the Svade rule for the A and D bits. Page tables and
+stream tables live in memory and are read through the table port. This
+document gives everything that can be seen at the ports and registers. The
+ring protocol between instances is specified in *Shootdown ring and sync
+protocol*.
+
+The instance has one clock ``clk`` and one synchronous active-low reset
+``rst_n``. Every signal in this document is sampled on the rising edge of
+``clk``.
+
+Ports
+-----
+
+Client slave ports
+~~~~~~~~~~~~~~~~~~
+
+There are four client ports ``s0_*`` to ``s3_*``. Each is a full AXI4 slave.
+``<i>`` stands for the port number.
+
+==================  =====  =====  ===========================================
+Signal              Dir    Width  Use
+==================  =====  =====  ===========================================
+s<i>_awid            in     4     Write ID, passed to m<i>_awid
+s<i>_awaddr          in     41    I/O virtual address
+s<i>_awlen           in     8     Passed through
+s<i>_awsize          in     3     Passed through
+s<i>_awburst         in     2     Passed through
+s<i>_awlock          in     1     Passed through
+s<i>_awcache         in     4     Passed through
+s<i>_awprot          in     3     [0] privileged, [1] world, [2] instruction
+s<i>_awqos           in     4     Passed through
+s<i>_awuser          in     8     Stream ID, passed through
+s<i>_awvalid         in     1
+s<i>_awready         out    1
+s<i>_wdata           in     128
+s<i>_wstrb           in     16
+s<i>_wlast           in     1
+s<i>_wvalid          in     1
+s<i>_wready          out    1
+s<i>_bid             out    4
+s<i>_bresp           out    2
+s<i>_bvalid          out    1
+s<i>_bready          in     1
+s<i>_arid            in     4     Same use as the AW fields
+s<i>_araddr          in     41
+s<i>_arlen           in     8
+s<i>_arsize          in     3
+s<i>_arburst         in     2
+s<i>_arlock          in     1
+s<i>_arcache         in     4
+s<i>_arprot          in     3
+s<i>_arqos           in     4
+s<i>_aruser          in     8
+s<i>_arvalid         in     1
+s<i>_arready         out    1
+s<i>_rid             out    4
+s<i>_rdata           out    128
+s<i>_rresp           out    2
+s<i>_rlast           out    1
+s<i>_rvalid          out    1
+s<i>_rready          in     1
+==================  =====  =====  ===========================================
+
+Downstream master ports
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``m0_*`` to ``m3_*`` carry the translated transactions of the client port
+with the same number. They have the same signals with the directions
+reversed, except that ``m<i>_awaddr`` and ``m<i>_araddr`` are 40 bits wide.
+Every field other than the address is the client's own value. Downstream IDs
+equal client IDs.
+
+Table port
+~~~~~~~~~~
+
+``t_*`` is an AXI4 master with a 64-bit data bus and 4-bit IDs. The read
+channels carry page-table and stream-table reads. The write channels carry
+fault records.
+
+==================  =====  =====  ===========================================
+Signal              Dir    Width  Use
+==================  =====  =====  ===========================================
+t_arid               out    4     One ID per walk slot (0 to 7)
+t_araddr             out    40    Physical address
+t_arlen              out    8     0 for a PTE, 3 for a stream descriptor
+t_arsize             out    3     3 (8 bytes)
+t_arburst            out    2     INCR
+t_arcache            out    4     0011 (normal, non-cacheable, bufferable)
+t_arprot             out    3     [0] 1, [1] world of the walk, [2] 0
+t_arvalid            out    1
+t_arready            in     1
+t_rid                in     4     Data of different IDs may arrive in any order
+t_rdata              in     64
+t_rresp              in     2     SLVERR and DECERR end the walk with a fault
+t_rlast              in     1
+t_rvalid             in     1
+t_rready             out    1
+t_awid               out    4
+t_awaddr             out    40    Address of a fault record
+t_awlen              out    8     3 (four beats, 32 bytes)
+t_awsize             out    3     3
+t_awburst            out    2     INCR
+t_awcache            out    4     0011
+t_awprot             out    3     [0] 1, [1] world of the queue, [2] 0
+t_awvalid            out    1
+t_awready            in     1
+t_wdata              out    64
+t_wstrb              out    8     All ones
+t_wlast              out    1
+t_wvalid             out    1
+t_wready             in     1
+t_bid                in     4
+t_bresp              in     2
+t_bvalid             in     1
+t_bready             out    1
+==================  =====  =====  ===========================================
+
+APB, ring and other ports
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================  =====  =====  ===========================================
+Signal              Dir    Width  Use
+==================  =====  =====  ===========================================
+apb_psel             in     1     APB4 completer
+apb_penable          in     1
+apb_pwrite           in     1
+apb_paddr            in     12    Byte address, word aligned
+apb_pwdata           in     32
+apb_pstrb            in     4     Byte lanes of a write
+apb_pprot            in     3     [1] selects the bank: 0 secure, 1 normal
+apb_pready           out    1     Always high: no wait states
+apb_prdata           out    32
+apb_pslverr          out    1
+ring_in_req          in     1     Four-phase request from the upstream node
+ring_in_ack          out    1
+ring_in_data         in     RD    Message, stable while ring_in_req is high
+ring_out_req         out    1     Four-phase request to the downstream node
+ring_out_ack         in     1
+ring_out_data        out    RD    Message, stable while ring_out_req is high
+node_id              in     2     Static strap, ring origin of this instance
+irq_secure           out    1     Level interrupt of the secure fault queue
+irq_normal           out    1     Level interrupt of the normal fault queue
+qreqn                in     1     AMBA Q-Channel
+qacceptn             out    1
+qdeny                out    1
+qactive              out    1
+clk                  in     1
+rst_n                in     1     Synchronous, active low
+==================  =====  =====  ===========================================
+
+``RD`` is the ring message width given in *Shootdown ring and sync
+protocol*.
+
+Translation
+-----------
+
+Stream selection
+~~~~~~~~~~~~~~~~
+
+A request of world ``w`` with stream ID ``s`` uses entry ``s`` of world
+``w``'s stream table, whose base and size are in the ``STRTAB_BASE`` and
+``STRTAB_SIZE`` registers of bank ``w``. The descriptor is read from
+``STRTAB_BASE + 32 * s`` as one four-beat read with ``t_arprot[1] = w``.
+The request is not permitted, and faults with cause ``STREAM`` without any
+page-table read, when any of these holds:
+
+* ``CTRL.ENABLE`` of bank ``w`` is 0,
+* ``s`` is not below ``STRTAB_SIZE`` of bank ``w``,
+* the descriptor's ``V`` bit is 0.
+
+A descriptor read that returns SLVERR or DECERR faults the request with
+cause ``DESC_ACCESS``. A secure and a normal request of the same stream use
+two different descriptors and never share a translation.
+
+Stream descriptor
+~~~~~~~~~~~~~~~~~
+
+A descriptor is 32 bytes, read as four little-endian 64-bit words.
+
+=====  =======  =================  ==========================================
+Word   Bits     Field              Meaning
+=====  =======  =================  ==========================================
+0      0        V                  Stream permitted in this world
+0      1        S1EN               Stage 1 enabled
+0      2        S2EN               Stage 2 enabled
+0      3        PFEN               Next-page prefetch enabled
+0      6:4      PFDIST             Prefetch distance in pages, 1 to 7
+0      31:16    ASID               Stage-1 address space ID
+0      45:32    VMID               Virtual machine ID
+1      28:0     S1ROOT             Page number of the Sv39 root table
+2      27:0     S2ROOT             Page number of the Sv39x4 root table
+3      63:0     Reserved           Ignored
+=====  =======  =================  ==========================================
+
+All other bits are ignored. ``S1ROOT`` is a guest physical page number when
+stage 2 is enabled and a physical page number otherwise. The Sv39x4 root
+table is 16 KiB, so bits 1:0 of ``S2ROOT`` are taken as zero. A ``PFDIST``
+of 0 is taken as 1.
+
+Stage enables
+~~~~~~~~~~~~~
+
+==== ==== ======================================================
+S1EN S2EN Translation
+==== ==== ======================================================
+0    0    PA = address[39:0]. Address bit 40 set faults (``ADDRESS``, stage 0)
+1    0    Sv39 gives the PA directly. Table addresses are physical
+0    1    The address is a 41-bit guest physical address (GPA), Sv39x4 gives the PA
+1    1    Sv39 gives a GPA, Sv39x4 translates it and every stage-1 table address
+==== ==== ======================================================
+
+With stage 1 enabled, address bits 40 and 39 must both equal bit 38, or the
+request faults with cause ``ADDRESS`` at stage 1.
+
+The stage enables belong to the translation context. A stream never uses a
+translation made for a stream with other enables, even with the same world,
+VMID and ASID.
+
+Page-table entries
+~~~~~~~~~~~~~~~~~~
+
+PTEs are 64 bits with the RISC-V layout: ``V`` (0), ``R`` (1), ``W`` (2),
+``X`` (3), ``U`` (4), ``G`` (5), ``A`` (6), ``D`` (7), RSW (9:8, ignored),
+``PPN`` (53:10) and bits 63:54, which must be zero. A stage-1 table at level
+``i`` is indexed by ``VA[12+9i+8:12+9i]``. The stage-2 root is indexed by
+``GPA[40:30]`` (11 bits) and the lower levels by nine bits as in Sv39. Leaves
+are allowed at every level and give 4 KiB, 2 MiB or 1 GiB pages. The block
+never writes a PTE. A clear ``A`` bit, or a clear ``D`` bit on a write, is a
+fault (Svade).
+
+A walk reads at most 15 PTEs. With both stages enabled, each of the three
+stage-1 table addresses and the final GPA takes up to three stage-2 reads.
+Stage-2 translations of stage-1 table addresses are implicit reads.
+
+Fault causes and their order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The walk checks each PTE as it is read, in walk order: stage-1 levels from
+the root, each preceded by the stage-2 translation of its table address, and
+then the stage-2 translation of the final GPA. The first failing check gives
+the fault. At each PTE the checks run in this order:
+
+1. The read returns SLVERR or DECERR: ``BUS``.
+2. ``V`` is 0, or ``W`` is 1 with ``R`` 0: ``INVALID``.
+3. Bits 63:54 are not zero: ``RESERVED``.
+4. A pointer (``R``, ``W`` and ``X`` all 0) at level 0: ``INVALID``. A
+   pointer with ``D``, ``A`` or ``U`` set: ``RESERVED``.
+5. A leaf above level 0 whose low PPN bits are not zero (misaligned
+   superpage): ``INVALID``.
+6. The next table or page lies outside the address space: ``ADDRESS``. A
+   stage-1 PPN above bit 28 of a GPA (stage 2 enabled) or above bit 27 of a
+   PA (stage 2 disabled), and a stage-2 PPN above bit 27.
+7. A leaf with ``A`` 0: ``ACCESS_FLAG``.
+8. A stage-2 leaf with ``U`` 0: ``PERMISSION``.
+9. A stage-2 leaf for an implicit read with ``R`` 0: ``PERMISSION``.
+
+These faults hold for every access to the page. If the walk ends without
+one, the access of each request is checked against the two leaves, stage 1
+first:
+
+1. Stage 1, an unprivileged request (AxPROT[0] = 0) to a page with ``U`` 0:
+   ``PERMISSION``.
+2. Stage 1, a read needs ``R``, an instruction read (ARPROT[2] = 1) needs
+   ``X`` instead, a write needs ``W``: ``PERMISSION``.
+3. Stage 1, a write to a page with ``D`` 0: ``DIRTY``.
+4. Stage 2, the same ``R``, ``X`` or ``W`` rule: ``PERMISSION``.
+5. Stage 2, a write with ``D`` 0: ``DIRTY``.
+
+A privileged request may use a page with ``U`` 1. A disabled stage passes
+every check.
+
+=====  ===========  ===========================================================
+Code   Cause        Meaning
+=====  ===========  ===========================================================
+1      STREAM       Stream not permitted in the world
+2      DESC_ACCESS  Descriptor read returned an error
+3      ADDRESS      Address outside the VA, GPA or PA range
+4      INVALID      Invalid, malformed or misaligned PTE
+5      RESERVED     Reserved PTE bits set
+6      ACCESS_FLAG  Leaf with A clear
+7      DIRTY        Write to a leaf with D clear
+8      PERMISSION   R, W, X or U check failed
+9      BUS          PTE read returned SLVERR or DECERR
+=====  ===========  ===========================================================
+
+The stage of a fault is 1 or 2, or 0 for ``STREAM``, ``DESC_ACCESS`` and the
+bare-mode address check. For a stage-2 fault the record gives the GPA that
+was being translated and whether it was an implicit read.
+
+Faulted requests
+~~~~~~~~~~~~~~~~
+
+A faulted read is answered with ARLEN+1 beats of RRESP = SLVERR and zero
+data, with RLAST on the last beat. A faulted write has its W beats accepted
+and dropped, then one B with BRESP = SLVERR. Nothing of a faulted request
+goes downstream. The response never waits for the fault record to be
+written.
+
+Successful requests
+~~~~~~~~~~~~~~~~~~~
+
+The request goes out on the downstream port of the same number with the
+translated address and every other field unchanged. Responses from the
+downstream port are returned to the client unchanged. A request never
+crosses a 4 KiB boundary (an AXI4 rule), so it needs one translation.
+
+Caching and consistency
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The block caches descriptors, combined translations and walk steps.
+Software that changes a descriptor or PTE must invalidate and then sync. Until
+the sync completes, a request may use either the old or the new value.
+After a sync completes, no request uses a value that was invalidated before
+the sync was written. A translation is cached under the full context (world,
+stage enables, VMID, ASID). A global page (``G`` set in the stage-1 leaf or a
+stage-1 pointer above it) is shared by every ASID of the same world, stage
+enables and VMID, never across VMIDs or worlds.
+
+Next-page prefetch
+~~~~~~~~~~~~~~~~~~
+
+When ``CTRL.PF_ENABLE`` of the world and ``PFEN`` of the descriptor are both
+set, the first use of a page ``P`` may start a walk for the page ``P + d``
+(``d = PFDIST`` pages of ``P``'s size). A prefetch walk that faults ends
+silently: no record, no interrupt, no effect on any request. Its only
+visible effect is table-port reads.
+
+Ordering and outcomes
+~~~~~~~~~~~~~~~~~~~~~
+
+* Requests of one port and direction with the same ID leave downstream in
+  arrival order, and their responses return to the client in that order, a
+  faulted request's SLVERR included.
+* Requests with different IDs are independent. A hit may leave downstream
+  before an older miss of another ID.
+* W beats are accepted in client order and leave downstream in downstream AW
+  order.
+* Reads and writes of one port are independent, as in AXI4.
+* Requests from different ports, or of both worlds, to one page are
+  translated independently. Which finishes first is free.
+* Table-port reads of different walks may be issued and completed in any
+  order. A walk issues one read at a time.
+* Two requests that miss on one page may share one walk, or use two.
+
+Registers
+---------
+
+The register file is reached over APB. ``PPROT[1]`` selects the bank: 0
+selects the secure bank and 1 the normal bank. Both banks have the same map
+below 0x100. Each bank's registers configure its own world only. Registers
+marked *secure only* exist in the secure bank; a normal-bank access to one
+reads zero, ignores the write and returns PSLVERR. An access to an offset not
+in the map, or to an address that is not word aligned, reads zero, ignores
+the write and returns PSLVERR. A write to a read-only register is ignored
+without an error. Writes honour PSTRB, and a CMD_OP write takes a byte lane
+with a clear PSTRB bit as zero. Fields not listed read zero.
+
+=======  ==============  ====  ==============================================
+Offset   Name            Acc   Fields
+=======  ==============  ====  ==============================================
+0x000    ID              RO    0x4B54_0100
+0x004    CTRL            RW    [0] ENABLE, [1] PF_ENABLE, [2] FQ_ENABLE
+0x008    STATUS          RO    [0] RING_RESET: a ring reset was seen
+                               (write 1 to clear at this offset)
+0x010    STRTAB_BASE_LO  RW    [31:5] table base bits 31:5
+0x014    STRTAB_BASE_HI  RW    [7:0] table base bits 39:32
+0x018    STRTAB_SIZE     RW    [8:0] number of streams. Values above
+                               256 read back as written and act as 256
+0x020    CMD_ADDR        RW    [28:0] page number for address commands
+0x024    CMD_CTX         RW    [15:0] ASID, [29:16] VMID
+0x028    CMD_OP          WO    [3:0] opcode, [15:8] stream ID. Writing
+                               queues a command from CMD_ADDR, CMD_CTX and
+                               this word
+0x02C    CMD_STATUS      RO    [3:0] free queue entries, [8] ERROR (write 1
+                               to clear at this offset)
+0x030    SYNC_COUNT      RO    Syncs of this bank completed, modulo 2^32
+0x040    FQ_BASE_LO      RW    [31:5] fault queue base bits 31:5
+0x044    FQ_BASE_HI      RW    [7:0] fault queue base bits 39:32
+0x048    FQ_SIZE         RW    [3:0] log2 of the queue size in records
+0x04C    FQ_PROD         RO    [15:0] producer index
+0x050    FQ_CONS         RW    [15:0] consumer index
+0x054    FQ_STATUS       RW    [0] OVERFLOW, [1] WRITE_ERROR, both write 1
+                               to clear
+0x100    CLOCK_GATE      RW    Secure only. [3:0] ports, [4] L2, [5] walker
+                               and PWC, [6] fault writer
+0x104    QCH_CTRL        RW    Secure only. [0] ACCEPT_ENABLE
+=======  ==============  ====  ==============================================
+
+Every register resets to zero except ID.
+
+Commands
+~~~~~~~~
+
+A write to ``CMD_OP`` queues one command of the bank's world. The opcodes are:
+
+======  ================  ====================================================
+Code    Command           Clears
+======  ================  ====================================================
+1       INV_S1_ADDR       Translations of the page at CMD_ADDR for the VMID
+                          and ASID, and global ones of the VMID
+2       INV_S1_ADDR_VMID  Translations of the page for every ASID of the VMID
+3       INV_S2_ADDR       Stage-2 translations of the guest page at CMD_ADDR
+                          and every combined translation of the VMID
+4       INV_ASID          Everything of the VMID and ASID, global included
+5       INV_VMID          Everything of the VMID
+6       INV_WORLD         Everything of the world
+7       INV_STREAM        The cached descriptor of the stream
+8       INV_ALL           Everything of both worlds (secure bank only)
+9       SYNC              Nothing. Completes when every earlier invalidation
+                          has taken effect in all four instances
+======  ================  ====================================================
+
+An invalidation may clear more than it names, never less. A write to
+``CMD_OP`` with an unknown opcode, ``INV_ALL`` from the normal bank, or a
+full queue sets ``CMD_STATUS.ERROR`` and queues nothing.
+
+Fault queue
+~~~~~~~~~~~
+
+Each world has a queue of ``2^FQ_SIZE`` records of 32 bytes at
+``FQ_BASE`` (aligned to its size), written with ``t_awprot[1]`` = the world.
+A record is written at ``FQ_BASE + 32 * FQ_PROD`` and ``FQ_PROD`` advances
+after an OKAY write response. The queue is full when ``FQ_PROD + 1`` equals
+``FQ_CONS`` modulo the size. A record that finds the queue full or the
+internal buffer full is dropped and sets ``OVERFLOW``. A write that returns an
+error sets ``WRITE_ERROR`` and the record is dropped. The world's interrupt
+is high while ``FQ_ENABLE`` is set and ``FQ_PROD`` differs from ``FQ_CONS``.
+Records are written only while ``FQ_ENABLE`` is set.
+
+=====  =======  ==============================================================
+Word   Bits     Field
+=====  =======  ==============================================================
+0      3:0      CAUSE
+0      5:4      STAGE
+0      6        IMPLICIT: stage-2 fault of a stage-1 table read
+0      7        WORLD
+0      8        WRITE
+0      9        INSTRUCTION
+0      10       PRIVILEGED
+0      13:12    PORT
+0      23:16    STREAM
+1      40:0     Client address
+2      40:0     GPA of a stage-2 fault, otherwise 0
+3      15:0     ASID
+3      29:16    VMID
+=====  =======  ==============================================================
+
+One record is written per faulting walk, for the first non-speculative
+request attached to it, and one per request that faults with ``STREAM`` or
+``DESC_ACCESS``.
+
+Reset
+-----
+
+While ``rst_n`` is low every VALID and READY output is low, ``ring_in_ack``,
+``ring_out_req``, both interrupts, ``qdeny`` and ``qactive`` are low and
+``qacceptn`` is high. Reset clears every cached descriptor, translation and
+walk step, every queue and every register. The clients, the interconnect
+side and the APB requester share the instance's reset domain and must be
+reset with it, because transactions in flight are lost.
+
+The ring neighbours are separate reset domains. A neighbour's reset is
+handled by the ring protocol in *Shootdown ring and sync protocol*. The ring
+data registers are not reset, so a reset on one side never changes data
+under a handshake.
+
+Not built yet
+-------------
+
+This release does not contain the invalidation and sync unit, the fault
+writer, clock gating or the Q-Channel. The command registers, fault queue
+registers, ``CLOCK_GATE`` and ``QCH_CTRL`` read and write as specified, but
+have no effect yet. The table port's write channels and the ring outputs are
+held idle, the interrupts are low and the Q-Channel denies every request.

@@ -1,0 +1,17 @@
+// Checker binding for kt_ctx
+bind kt_ctx kt_ctx_sva u_ctx_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .req_valid(desc.req_valid),
+    .req_ready(desc.req_ready),
+    .req(desc.req),
+    .rsp_valid(desc.rsp_valid),
+    .rsp_world(desc.rsp.world),
+    .rsp_sid(desc.rsp.sid),
+    .miss_ready(miss_ready),
+    .fill_valid(desc_fill_valid),
+    .slot_valid(valid_q),
+    .slot_sid(sid_q),
+    .slot_loaded(loaded_q),
+    .busy(inv.busy)
+);

@@ -1,0 +1,79 @@
+// Bound checker for kt_ctx
+module kt_ctx_sva
+  import kt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic req_valid,
+    input logic req_ready,
+    input desc_req_t req,
+    input logic rsp_valid,
+    input logic rsp_world,
+    input logic [SID_WIDTH-1:0] rsp_sid,
+    input logic [NUM_PORTS-1:0] miss_ready,
+    input logic fill_valid,
+    input logic [CTX_ENTRIES-1:0] slot_valid,
+    input logic [CTX_ENTRIES-1:0][SID_WIDTH-1:0] slot_sid,
+    input logic [CTX_ENTRIES-1:0][NUM_WORLDS-1:0] slot_loaded,
+    input logic busy
+);
+  localparam int STREAMS = 1 << SID_WIDTH;
+
+  // Fetches seen on the walker side, by world and stream
+  logic [NUM_WORLDS-1:0][STREAMS-1:0] in_flight;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      if (rsp_valid) in_flight[rsp_world][rsp_sid] <= 1'b0;
+      if (req_valid && req_ready) in_flight[req.world][req.sid] <= 1'b1;
+    end
+  end
+
+  logic duplicate;
+  logic mismatched;
+
+  always_comb begin
+    duplicate  = 1'b0;
+    mismatched = 1'b0;
+    for (int slot = 0; slot < CTX_ENTRIES; slot++) begin
+      if (slot_valid[slot] != (|slot_loaded[slot])) mismatched = 1'b1;
+    end
+    for (int first = 0; first < CTX_ENTRIES; first++) begin
+      for (int second = first + 1; second < CTX_ENTRIES; second++) begin
+        if (slot_valid[first] && slot_valid[second] && slot_sid[first] == slot_sid[second]) begin
+          duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !req_valid && !fill_valid && miss_ready == '0);
+
+  // Fetch handshake
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && !req_ready |=> req_valid && $stable(
+      req
+  ));
+
+  a_one_fetch_per_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && req_ready |-> !in_flight[req.world][req.sid]);
+
+  a_rsp_has_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> in_flight[rsp_world][rsp_sid]);
+
+  // Table
+  a_unique_sid :
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate);
+
+  a_valid_iff_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) !mismatched);
+
+  a_never_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy);
+endmodule

@@ -1,0 +1,159 @@
+#!/usr/bin/env bash
+# Runs the built testbenches in parallel and counts their RESULT lines
+set -euo pipefail
+
+out=build/test
+runs=$out/runs
+limit=${TEST_TIMEOUT:-300}
+
+# One run: id, expected name or "-", testbench stamp, binary, plusargs
+if [[ ${1:-} == --one ]]; then
+  id=$2 name=$3 stamp=$4 binary=$5
+  shift 5
+  log=$runs/$id.log
+  fallback=$name
+  [[ $fallback == - ]] && fallback=$id
+
+  if [[ ! -f $stamp ]]; then
+    echo "RESULT $fallback FAIL build error" > "$runs/$id.result"
+    echo build > "$runs/$id.status"
+    cat "$runs/$id.result"
+    exit 0
+  fi
+
+  # Verilator takes a seed of zero as a request for a random one
+  seed=1
+  for arg in "$@"; do
+    [[ $arg == +seed=* && ${arg#+seed=} != 0 ]] && seed=${arg#+seed=}
+  done
+
+  status=0
+  timeout --kill-after=10 "$limit" "$binary" "$@" +verilator+rand+reset+2 \
+    "+verilator+seed+$seed" > "$log" 2>&1 || status=$?
+
+  # Verilator ends a run with %Error or %Fatal on a failed assertion or $fatal
+  awk -v name="$name" -v fallback="$fallback" -v status="$status" '
+    /^RESULT / {
+      if ($0 ~ /^RESULT [^ ]+ PASS$/ || $0 ~ /^RESULT [^ ]+ FAIL( .*)?$/) {
+        verdict = $3
+        reason = $0
+        sub(/^RESULT [^ ]+ FAIL ?/, "", reason)
+        if (verdict == "FAIL" && reason == "") reason = "no reason given"
+        if (name != "-" && $2 != name) add(name, "FAIL", "result for another test: " $0)
+        else add($2, verdict, reason)
+      } else {
+        add(fallback, "FAIL", "unparsed line: " $0)
+      }
+      next
+    }
+    /^(\[[^]]*\] )?%(Error|Fatal)/ && error == "" { error = $0 }
+    function add(test, verdict, reason) {
+      if (!(test in seen)) { seen[test] = 1; order[++count] = test; state[test] = "PASS" }
+      if (verdict == "FAIL" && state[test] == "PASS") { state[test] = "FAIL"; why[test] = reason }
+    }
+    END {
+      if (status == 124 || status == 137) add(fallback, "FAIL", "wall-clock time-out")
+      else if (error != "") add(fallback, "FAIL", error)
+      else if (status != 0) add(fallback, "FAIL", "exit status " status)
+      if (name != "-" && !(name in seen)) add(name, "FAIL", "no RESULT line for " name)
+      if (count == 0) add(fallback, "FAIL", "no RESULT line")
+      for (i = 1; i <= count; i++) {
+        test = order[i]
+        print "RESULT " test " " state[test] (state[test] == "FAIL" ? " " why[test] : "")
+      }
+    }' "$log" > "$runs/$id.result"
+
+  if ((status == 124 || status == 137)); then
+    echo timeout > "$runs/$id.status"
+  elif grep -q ' FAIL' "$runs/$id.result"; then
+    echo fail > "$runs/$id.status"
+  else
+    echo pass > "$runs/$id.status"
+  fi
+  grep '^MEASURE ' "$log" | sed "s|^|$id\t|" > "$runs/$id.measure" || true
+  cat "$runs/$id.result"
+  exit 0
+fi
+
+mkdir -p "$runs"
+selected=" $* "
+plan=$out/plan.txt
+: > "$plan"
+
+# Unit testbenches run once each
+for dir in dv/unit/*/; do
+  [[ -d $dir ]] || continue
+  unit=$(basename "$dir")
+  compgen -G "$dir*.sv" > /dev/null || continue
+  id=tb_$unit
+  if [[ $selected == "  " || $selected == *" $id "* ]]; then
+    echo "$id - $out/unit/$unit/built $out/unit/$unit/obj/Vtb_$unit +seed=1" >> "$plan"
+  fi
+done
+
+# Top-level tests, one run per line of the list
+want_top=yes
+if [[ $selected != "  " ]]; then
+  want_top=no
+  for test in "$@"; do [[ $test == tb_* ]] || want_top=yes; done
+fi
+if [[ $want_top == yes ]] && compgen -G "dv/tb/*.sv" > /dev/null; then
+  if [[ ! -f dv/tests/tests.list ]]; then
+    echo "RESULT tests.list FAIL dv/tests/tests.list is missing" > "$runs/tests.list.result"
+  else
+    awk -v selected="$selected" -v out="$out" '
+      /^[[:space:]]*(#|$)/ { next }
+      NF != 2 || $2 !~ /^[0-9]+$/ { print "unparsed " $0; next }
+      selected == "  " || index(selected, " " $1 " ") || index(selected, " " $1 ":" $2 " ") {
+        print $1 ":" $2, $1, out "/top/built", out "/top/obj/Vtb_top", "+test=" $1, "+seed=" $2
+      }' dv/tests/tests.list >> "$plan"
+  fi
+fi
+if grep -q '^unparsed ' "$plan"; then
+  grep '^unparsed ' "$plan" | sed 's/^unparsed /RESULT tests.list FAIL unparsed line: /' \
+    > "$runs/tests.list.result"
+  sed -i '/^unparsed /d' "$plan"
+fi
+
+# Runs
+xargs -P "${JOBS:-$(nproc)}" -L 1 bash "$0" --one < "$plan"
+
+# Summary
+cat "$runs"/*.result > "$out/results.txt" 2> /dev/null || : > "$out/results.txt"
+cat "$runs"/*.measure > "$out/measurements.txt" 2> /dev/null || : > "$out/measurements.txt"
+known=dv/tests/known_issues.list
+[[ -f $known ]] || known=/dev/null
+awk -v known_file="$known" -v counts="$out/counts.txt" '
+  BEGIN {
+    while ((getline line < known_file) > 0) {
+      if (line ~ /^[[:space:]]*(#|$)/) continue
+      if (split(line, field, " ") < 2) {
+        print "Known issue " field[1] " has no reason and is not honoured"
+        continue
+      }
+      known[field[1]] = 1
+    }
+  }
+  $3 == "PASS" && $2 in known { passed++; known_passed = known_passed "  " $0 "\n"; next }
+  $3 == "PASS" { passed++; next }
+  $2 in known { known_failed = known_failed "  " $0 "\n"; next }
+  { failed++; failures = failures "  " $0 "\n" }
+  END {
+    if (failures != "") printf "Failures:\n%s", failures
+    if (known_failed != "") printf "Known issues, failing and not counted:\n%s", known_failed
+    if (known_passed != "") printf "Known issues, now passing:\n%s", known_passed
+    print passed + 0, failed + 0 > counts
+  }' "$out/results.txt"
+
+if [[ -s $out/measurements.txt ]]; then
+  echo "Measurements (build/test/measurements.txt):"
+  sed 's/^/  /' "$out/measurements.txt"
+fi
+
+read -r passed failed < "$out/counts.txt"
+total=$(wc -l < "$out/results.txt")
+if ((total == 0)); then
+  echo "No test ran"
+fi
+echo "$passed passed, $failed failed"
+((failed == 0 && total > 0))

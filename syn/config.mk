@@ -1,0 +1,31 @@
+# Keene-TLB on ASAP7 with the stock flow
+KT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+KT_F ?= $(KT_ROOT)/rtl/kt.f
+
+export PLATFORM = asap7
+export DESIGN_NAME = kt_top
+export DESIGN_NICKNAME = kt_top
+
+export VERILOG_FILES = $(addprefix $(KT_ROOT)/,$(shell sed -n '/^[^/+-].*\.sv$$/p' $(KT_F)))
+export SDC_FILE = $(KT_ROOT)/syn/constraints.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE =
+
+# L2 way arrays
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan, for the layout run
+export CORE_UTILIZATION = 40
+export MACRO_PLACE_HALO = 2 2

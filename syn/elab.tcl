@@ -1,0 +1,64 @@
+# Elaboration check: no unintended latch, loop, undriven or multiply driven net
+yosys -import
+
+set top kt_top
+set file_list rtl/kt.f
+if {[info exists ::env(KT_F)]} { set file_list $::env(KT_F) }
+
+# Intended latches, by module
+set intended_latches {
+  kt_clock_gate "enable latch of the clock gate, transparent while clk is low"
+}
+
+# The macro has no RTL, so its behavioural model only supplies the port list
+read_slang -f $file_list rtl/lib/sim/fakeram7_128x64.sv --top $top \
+  --keep-hierarchy --blackboxed-module fakeram7_128x64
+hierarchy -check -top $top
+yosys proc
+
+set latch_cells [tee -q -s result.string select -list t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr t:\$_DLATCH* t:\$_SR_*]
+set unintended 0
+set intended 0
+foreach cell [split [string trim $latch_cells] "\n"] {
+  if {$cell eq ""} { continue }
+  set module [lindex [split $cell "/"] 0]
+  set base [lindex [split $module "\$"] 0]
+  set base [string trimleft $base "\\"]
+  if {[dict exists $intended_latches $base]} {
+    incr intended
+    puts "ELAB intended latch $cell ([dict get $intended_latches $base])"
+  } else {
+    incr unintended
+    puts "ELAB unintended latch $cell"
+  }
+}
+
+flatten
+
+# The slang front end drives a variable that nothing assigns with a constant X,
+# so check alone cannot see it and we look for those drivers as well.
+set undriven 0
+set buffers [tee -q -s result.string dump t:\$buf]
+foreach {all source target} [regexp -all -inline {connect \\A ([^\n]*)\n\s*connect \\Y ([^\n]*)} $buffers] {
+  if {[regexp {\d+'[01xz]*x} $source]} {
+    incr undriven
+    puts "ELAB undriven $target"
+  }
+}
+
+# An always_comb that does not assign on every path reaches yosys as a mux
+# that feeds itself, so check reports it as a logic loop rather than a latch.
+set problems [tee -q -s result.string check]
+foreach line [split $problems "\n"] {
+  if {$line ne "" && ![regexp {^(\d+\. Executing|Checking module)} $line]} { puts $line }
+}
+if {![regexp {Found and reported (\d+) problems} $problems -> count]} {
+  error "ELAB could not read the result of the check pass"
+}
+
+puts "ELAB checked $top from $file_list: hierarchy complete, processes lowered, design flattened"
+puts "ELAB latches: $intended intended, $unintended unintended"
+puts "ELAB variables never assigned: $undriven"
+puts "ELAB combinational loops, undriven inputs and multiply driven nets: $count problems"
+if {$unintended > 0 || $undriven > 0 || $count > 0} { error "ELAB failed" }
+puts "ELAB passed"
