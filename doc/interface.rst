@@ -103,7 +103,7 @@ t_rresp              in     2     SLVERR and DECERR end the walk with a fault
 t_rlast              in     1
 t_rvalid             in     1
 t_rready             out    1
-t_awid               out    4
+t_awid               out    4     0 for the secure queue, 1 for the normal queue
 t_awaddr             out    40    Address of a fault record
 t_awlen              out    8     3 (four beats, 32 bytes)
 t_awsize             out    3     3
@@ -435,6 +435,38 @@ error sets ``WRITE_ERROR`` and the record is dropped. The world's interrupt
 is high while ``FQ_ENABLE`` is set and ``FQ_PROD`` differs from ``FQ_CONS``.
 Records are written only while ``FQ_ENABLE`` is set.
 
+Records come from the four client ports and from the walker, and several can
+arrive in one cycle. The block holds up to two records per source, one record
+per world waiting for its write, and one write per world in flight. Sources
+are served in round-robin order. Records of one source are written in arrival
+order, and records of different sources have no order. A record that arrives
+while its source already holds two is dropped and sets ``OVERFLOW`` of its
+world.
+
+Because each world has at most one record write in flight, a failed write
+leaves no gap in the queue. A write response other than OKAY (SLVERR, DECERR
+or EXOKAY) sets ``WRITE_ERROR``, drops the record and leaves ``FQ_PROD``
+unchanged. ``FQ_PROD`` advances in the cycle after an OKAY response.
+
+The full check is made when a record is about to be written, with the value
+of ``FQ_CONS`` at that time. A record is taken only while ``FQ_ENABLE`` of its
+world is set, and a buffered record is dropped if ``FQ_ENABLE`` is clear when
+its turn comes. Neither drop sets ``OVERFLOW``. A write that has already
+started completes and advances ``FQ_PROD`` as usual.
+
+Indexes are taken modulo the queue size. ``FQ_PROD`` always reads below
+``2^FQ_SIZE``, and bits of ``FQ_CONS`` at and above ``FQ_SIZE`` are ignored.
+If ``FQ_SIZE`` is made smaller, ``FQ_PROD`` reads modulo the new size (for
+example 5 with 8 records reads 1 with 4 records). ``FQ_SIZE`` 0 gives a queue
+that is always full. Bits of ``FQ_BASE`` from bit 5 up to bit ``4 + FQ_SIZE``
+are taken as zero. Software should change ``FQ_BASE`` and ``FQ_SIZE`` only
+while ``FQ_ENABLE`` is clear.
+
+``OVERFLOW`` and ``WRITE_ERROR`` are set within two cycles of the event. If a
+set and a write of 1 to clear fall in one cycle, the flag stays set. The
+interrupts are registered and follow ``FQ_PROD``, ``FQ_CONS`` and
+``FQ_ENABLE`` within two cycles.
+
 =====  =======  ==============================================================
 Word   Bits     Field
 =====  =======  ==============================================================
@@ -463,7 +495,8 @@ Reset
 While ``rst_n`` is low every VALID and READY output is low, ``ring_in_ack``,
 ``ring_out_req``, both interrupts, ``qdeny`` and ``qactive`` are low and
 ``qacceptn`` is high. Reset clears every cached descriptor, translation and
-walk step, every queue and every register. The clients, the interconnect
+walk step, every queue and every register. Buffered fault records and record
+writes in flight are lost, and ``FQ_PROD`` returns to zero. The clients, the interconnect
 side and the APB requester share the instance's reset domain and must be
 reset with it, because transactions in flight are lost.
 
@@ -475,8 +508,7 @@ under a handshake.
 Not built yet
 -------------
 
-This release does not contain the invalidation and sync unit, the fault
-writer, clock gating or the Q-Channel. The command registers, fault queue
-registers, ``CLOCK_GATE`` and ``QCH_CTRL`` read and write as specified, but
-have no effect yet. The table port's write channels and the ring outputs are
-held idle, the interrupts are low and the Q-Channel denies every request.
+This release does not contain the invalidation and sync unit, clock gating
+or the Q-Channel. The command registers, ``CLOCK_GATE`` and ``QCH_CTRL`` read
+and write as specified, but have no effect yet. The ring outputs are held
+idle and the Q-Channel denies every request.

@@ -6,7 +6,8 @@ module kt_regs (
     input logic clk,
     input logic rst_n,
     kt_apb_if.completer apb,
-    kt_cfg_if.regs cfg
+    kt_cfg_if.regs cfg,
+    kt_fq_if.regs fq
 );
   import kt_pkg::*;
 
@@ -20,6 +21,8 @@ module kt_regs (
   localparam int CMD_ERROR_BIT = 8;
   localparam int CMD_SID_LSB = 8;
   localparam int CLOCK_GATE_WIDTH = 7;
+  localparam int OVERFLOW_BIT = 0;
+  localparam int WRITE_ERROR_BIT = 1;
 
   localparam logic [APB_DATA_WIDTH-1:0] ID_VALUE = 32'h4B54_0100;
   localparam logic [FREE_WIDTH-1:0] FREE_ENTRIES = FREE_WIDTH'(CMDQ_DEPTH);
@@ -58,6 +61,8 @@ module kt_regs (
   logic [NUM_WORLDS-1:0][PA_WIDTH-1:BASE_LSB] fq_base_q;
   logic [NUM_WORLDS-1:0][FQ_SIZE_WIDTH-1:0] fq_size_q;
   logic [NUM_WORLDS-1:0][FQ_INDEX_WIDTH-1:0] fq_cons_q;
+  logic [NUM_WORLDS-1:0] fq_overflow_q;
+  logic [NUM_WORLDS-1:0] fq_write_error_q;
 
   // Secure-only state
   logic [CLOCK_GATE_WIDTH-1:0] clock_gate_q;
@@ -131,12 +136,19 @@ module kt_regs (
         target = REG_FQ_SIZE;
         view[FQ_SIZE_WIDTH-1:0] = fq_size_q[bank];
       end
-      12'h04C: target = REG_FQ_PROD;
+      12'h04C: begin
+        target = REG_FQ_PROD;
+        view[FQ_INDEX_WIDTH-1:0] = fq.prod[bank];
+      end
       12'h050: begin
         target = REG_FQ_CONS;
         view[FQ_INDEX_WIDTH-1:0] = fq_cons_q[bank];
       end
-      12'h054: target = REG_FQ_STATUS;
+      12'h054: begin
+        target = REG_FQ_STATUS;
+        view[OVERFLOW_BIT] = fq_overflow_q[bank];
+        view[WRITE_ERROR_BIT] = fq_write_error_q[bank];
+      end
       12'h100: begin
         target = REG_CLOCK_GATE;
         secure_only = 1'b1;
@@ -197,6 +209,8 @@ module kt_regs (
       fq_base_q <= '0;
       fq_size_q <= '0;
       fq_cons_q <= '0;
+      fq_overflow_q <= '0;
+      fq_write_error_q <= '0;
       clock_gate_q <= '0;
       qch_accept_q <= 1'b0;
     end else begin
@@ -220,12 +234,24 @@ module kt_regs (
           REG_FQ_BASE_HI: fq_base_q[bank][PA_WIDTH-1:BASE_SPLIT] <= merged[PA_WIDTH-BASE_SPLIT-1:0];
           REG_FQ_SIZE: fq_size_q[bank] <= merged[FQ_SIZE_WIDTH-1:0];
           REG_FQ_CONS: fq_cons_q[bank] <= merged[FQ_INDEX_WIDTH-1:0];
+          REG_FQ_STATUS: begin
+            if (lane_mask[OVERFLOW_BIT] && apb.pwdata[OVERFLOW_BIT]) fq_overflow_q[bank] <= 1'b0;
+            if (lane_mask[WRITE_ERROR_BIT] && apb.pwdata[WRITE_ERROR_BIT]) begin
+              fq_write_error_q[bank] <= 1'b0;
+            end
+          end
           REG_CLOCK_GATE: clock_gate_q <= merged[CLOCK_GATE_WIDTH-1:0];
           REG_QCH_CTRL: qch_accept_q <= merged[0];
           default: ;
         endcase
       end
       if (command_reject) cmd_error_q[bank] <= 1'b1;
+
+      // A set in the cycle of a write-1-to-clear wins
+      for (int world = 0; world < NUM_WORLDS; world++) begin
+        if (fq.overflow_set[world]) fq_overflow_q[world] <= 1'b1;
+        if (fq.write_error_set[world]) fq_write_error_q[world] <= 1'b1;
+      end
     end
   end
 
@@ -243,9 +269,11 @@ module kt_regs (
     end
   end
 
-  assign apb.pready  = rst_n;
-  assign apb.prdata  = prdata_q;
+  assign apb.pready = rst_n;
+  assign apb.prdata = prdata_q;
   assign apb.pslverr = pslverr_q;
+
+  assign fq.cons = fq_cons_q;
 
   // World configuration
   always_comb begin

@@ -11,5 +11,9 @@ bind kt_regs kt_regs_sva u_regs_sva (
     .pprot(apb.pprot),
     .pready(apb.pready),
     .prdata(apb.prdata),
-    .pslverr(apb.pslverr)
+    .pslverr(apb.pslverr),
+    .overflow_set(fq.overflow_set),
+    .write_error_set(fq.write_error_set),
+    .overflow(fq_overflow_q),
+    .write_error(fq_write_error_q)
 );

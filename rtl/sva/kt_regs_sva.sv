@@ -13,7 +13,11 @@ module kt_regs_sva
     input logic [2:0] pprot,
     input logic pready,
     input logic [APB_DATA_WIDTH-1:0] prdata,
-    input logic pslverr
+    input logic pslverr,
+    input logic [NUM_WORLDS-1:0] overflow_set,
+    input logic [NUM_WORLDS-1:0] write_error_set,
+    input logic [NUM_WORLDS-1:0] overflow,
+    input logic [NUM_WORLDS-1:0] write_error
 );
   logic access;
 
@@ -57,4 +61,42 @@ module kt_regs_sva
   ) && $stable(
       pprot
   ));
+
+  // Fault queue status flags
+  a_overflow_set_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) overflow_set != '0 |=> (overflow & $past(
+      overflow_set
+  )) == $past(
+      overflow_set
+  ));
+
+  a_write_error_set_wins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_error_set != '0 |=> (write_error & $past(
+      write_error_set
+  )) == $past(
+      write_error_set
+  ));
+
+  a_overflow_rises_on_set :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && (overflow & ~$past(
+      overflow
+  )) != '0 |-> (overflow & ~$past(
+      overflow
+  ) & ~$past(
+      overflow_set
+  )) == '0);
+
+  a_write_error_rises_on_set :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && (write_error & ~$past(
+      write_error
+  )) != '0 |-> (write_error & ~$past(
+      write_error
+  ) & ~$past(
+      write_error_set
+  )) == '0);
 endmodule

@@ -21,13 +21,24 @@ module tb_regs;
   logic rst_n;
   kt_apb_if apb ();
   kt_cfg_if cfg ();
+  kt_fq_if fq ();
 
   kt_regs dut (
       .clk  (clk),
       .rst_n(rst_n),
       .apb  (apb),
-      .cfg  (cfg)
+      .cfg  (cfg),
+      .fq   (fq)
   );
+
+  // Fault writer side: PROD as kt_fault would show it, and the status pulses
+  logic [1:0][15:0] fault_prod;
+  logic [1:0] overflow_pulse;
+  logic [1:0] write_error_pulse;
+
+  assign fq.prod = fault_prod;
+  assign fq.overflow_set = overflow_pulse;
+  assign fq.write_error_set = write_error_pulse;
 
   initial begin
     clk = 1'b0;
@@ -37,6 +48,7 @@ module tb_regs;
   // Model state: stored bits per bank and offset, and the command error flag
   logic [31:0] model[2][logic [11:0]];
   bit command_error[2];
+  logic [1:0] fq_status[2];
 
   string test_name;
   int test_errors;
@@ -86,6 +98,7 @@ module tb_regs;
     for (int bank = 0; bank < 2; bank++) begin
       foreach (map[index]) model[bank][map[index].offset] = 32'h0;
       command_error[bank] = 0;
+      fq_status[bank] = 2'b00;
     end
   endfunction
 
@@ -101,6 +114,8 @@ module tb_regs;
   function automatic logic [31:0] model_value(bit bank, int index);
     if (map[index].name == "ID") return ID_VALUE;
     if (map[index].name == "CMD_STATUS") return {23'h0, command_error[bank], 8'h08};
+    if (map[index].name == "FQ_PROD") return {16'h0, fault_prod[bank]};
+    if (map[index].name == "FQ_STATUS") return {30'h0, fq_status[bank]};
     return model[map[index].secure_only?0 : bank][map[index].offset] & map[index].stored;
   endfunction
 
@@ -125,6 +140,7 @@ module tb_regs;
       model[storage_bank][offset] = ((old_value & ~lanes) | (data & lanes)) & map[index].stored;
     end
     if (map[index].name == "CMD_STATUS" && (data & lanes & 32'h100) != 0) command_error[bank] = 0;
+    if (map[index].name == "FQ_STATUS") fq_status[bank] &= ~(data[1:0] & lanes[1:0]);
     if (map[index].name == "CMD_OP") begin
       opcode = strobe[0] ? data[3:0] : 4'h0;
       if (opcode == 0 || opcode > 9 || (opcode == 8 && bank)) command_error[bank] = 1;
@@ -167,8 +183,73 @@ module tb_regs;
              seen.fq_log2_size,
              model[bank][12'h048][3:0]
              ));
+      if (fq.cons[bank] !== model[bank][12'h050][15:0])
+        fail($sformatf(
+             "bank %0d fq.cons %h, expected %h", bank, fq.cons[bank], model[bank][12'h050][15:0]));
     end
   endfunction
+
+  // Status pulses from the fault writer, alone or in the setup or access phase of
+  // an FQ_STATUS write. A pulse in the access phase meets the write-1-to-clear,
+  // and the set wins.
+  task automatic status_pulse(logic [1:0] overflow_mask, logic [1:0] write_error_mask);
+    overflow_pulse = overflow_mask;
+    write_error_pulse = write_error_mask;
+    @(negedge clk);
+    overflow_pulse = '0;
+    write_error_pulse = '0;
+    for (int bank = 0; bank < 2; bank++) begin
+      if (overflow_mask[bank]) fq_status[bank][0] = 1'b1;
+      if (write_error_mask[bank]) fq_status[bank][1] = 1'b1;
+    end
+  endtask
+
+  task automatic status_write(bit bank, logic [31:0] data, logic [3:0] strobe,
+                              logic [1:0] overflow_mask, logic [1:0] write_error_mask,
+                              bit in_access);
+    logic error;
+    logic expected_error;
+    apb.psel = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite = 1'b1;
+    apb.paddr = 12'h054;
+    apb.pwdata = data;
+    apb.pstrb = strobe;
+    apb.pprot = {1'($urandom), bank, 1'($urandom)};
+    if (!in_access) begin
+      overflow_pulse = overflow_mask;
+      write_error_pulse = write_error_mask;
+    end
+    @(negedge clk);
+    if (!in_access) begin
+      for (int world = 0; world < 2; world++) begin
+        if (overflow_mask[world]) fq_status[world][0] = 1'b1;
+        if (write_error_mask[world]) fq_status[world][1] = 1'b1;
+      end
+    end
+    overflow_pulse = in_access ? overflow_mask : '0;
+    write_error_pulse = in_access ? write_error_mask : '0;
+    apb.penable = 1'b1;
+    seen_access = 0;
+    @(negedge clk);
+    apb.psel = 1'b0;
+    apb.penable = 1'b0;
+    overflow_pulse = '0;
+    write_error_pulse = '0;
+    if (!seen_access) fail("no access phase seen at FQ_STATUS");
+    error = seen_error;
+    model_write(bank, 12'h054, data, strobe, expected_error);
+    if (in_access) begin
+      for (int world = 0; world < 2; world++) begin
+        if (overflow_mask[world]) fq_status[world][0] = 1'b1;
+        if (write_error_mask[world]) fq_status[world][1] = 1'b1;
+      end
+    end
+    if (error !== expected_error)
+      fail($sformatf(
+           "bank %0d FQ_STATUS write: PSLVERR %b, expected %b", bank, error, expected_error));
+    check_cfg();
+  endtask
 
   // APB requester. Every task starts and ends at a falling edge, so two calls
   // in a row give back-to-back transfers.
@@ -307,6 +388,9 @@ module tb_regs;
     apb.pwdata = '0;
     apb.pstrb = '0;
     apb.pprot = '0;
+    fault_prod = '0;
+    overflow_pulse = '0;
+    write_error_pulse = '0;
     build_map();
     @(negedge clk);
 
@@ -473,6 +557,48 @@ module tb_regs;
       else check_write(1, 12'h004, 32'h5, 4'hF);
       check_all();
     end
+    end_test();
+
+    // Fault queue registers: PROD from the fault writer, CONS to it, and the
+    // status flags set by pulses and cleared by software
+    begin_test("regs_fault_queue");
+    apply_reset(2);
+    for (int round = 0; round < 400; round++) begin
+      automatic bit bank = 1'($urandom);
+      automatic logic [1:0] overflow_mask = 2'($urandom);
+      automatic logic [1:0] write_error_mask = 2'($urandom);
+      case ($urandom_range(
+          6
+      ))
+        0: begin
+          fault_prod[$urandom_range(1)] = 16'($urandom);
+          check_read(bank, 12'h04C);
+        end
+        1: check_write(bank, 12'h050, $urandom, 4'($urandom_range(15)));
+        2: status_pulse(overflow_mask, write_error_mask);
+        3:
+        status_write(bank, {30'h0, 2'($urandom)}, 4'($urandom_range(15)), overflow_mask,
+                     write_error_mask, 1);
+        4:
+        status_write(bank, {30'h0, 2'($urandom)}, 4'($urandom_range(15)), overflow_mask,
+                     write_error_mask, 0);
+        5: check_write(bank, 12'h04C, $urandom, 4'hF);
+        default: check_read(bank, 12'h054);
+      endcase
+      check_read(bank, 12'h054);
+      check_read(!bank, 12'h054);
+    end
+    // Both flags set by one pulse and cleared by a write of 1 in the same cycle
+    for (int bank = 0; bank < 2; bank++) begin
+      status_pulse(2'b00, 2'b00);
+      check_write(bank[0], 12'h054, 32'h3, 4'hF);
+      status_write(bank[0], 32'h3, 4'hF, 2'b11, 2'b11, 1);
+      check_read(bank[0], 12'h054);
+      status_write(bank[0], 32'h3, 4'hF, 2'b00, 2'b00, 1);
+      check_read(bank[0], 12'h054);
+    end
+    check_all();
+    fault_prod = '0;
     end_test();
 
     $finish;

@@ -1,0 +1,27 @@
+// Checker binding for kt_fault
+bind kt_fault kt_fault_sva u_fault_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .aw_id(table_port.aw_id),
+    .aw_addr(table_port.aw_addr),
+    .aw_len(table_port.aw_len),
+    .aw_size(table_port.aw_size),
+    .aw_burst(table_port.aw_burst),
+    .aw_cache(table_port.aw_cache),
+    .aw_prot(table_port.aw_prot),
+    .aw_valid(table_port.aw_valid),
+    .aw_ready(table_port.aw_ready),
+    .w_data(table_port.w_data),
+    .w_strb(table_port.w_strb),
+    .w_last(table_port.w_last),
+    .w_valid(table_port.w_valid),
+    .w_ready(table_port.w_ready),
+    .b_id(table_port.b_id),
+    .b_resp(table_port.b_resp),
+    .b_valid(table_port.b_valid),
+    .b_ready(table_port.b_ready),
+    .prod(prod_q),
+    .irq_secure(irq_secure),
+    .irq_normal(irq_normal),
+    .idle(idle)
+);
