@@ -96,6 +96,11 @@ the port's fill bus, with no backpressure. A fill either installs a combined
 entry (and releases the waiting requests in arrival order per ID, ahead of new
 hits) or carries a fault that holds for every access to the page.
 
+A request marked ``no_merge`` is not looked up in the L2. Its page is cached
+with the very entry that just failed the access check, so the L2 sends it
+straight to the walker, and its answer replaces the cached entry when it is
+installed.
+
 The L2 pipeline runs as follows, counting from the client handshake:
 
 =====  =========================================================
@@ -150,7 +155,9 @@ An address invalidation in the L2 must read one SRAM set, and that read waits
 for the bank. From the broadcast until the set is cleared, every L2 lookup of
 that world is stale from its start. Otherwise a micro-TLB miss could hit the
 entry that is about to be cleared and refill the micro-TLB after the
-broadcast had already cleared it.
+broadcast had already cleared it. The L2 holds one pending set read. A second
+address invalidation that arrives while it waits is turned into a flash clear
+of every context it covers.
 
 Units count their outstanding work per epoch and report it to kt_inv, which
 completes a sync once every older epoch's count is zero. The details of the

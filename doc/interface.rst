@@ -218,7 +218,9 @@ S1EN S2EN Translation
 ==== ==== ======================================================
 
 With stage 1 enabled, address bits 40 and 39 must both equal bit 38, or the
-request faults with cause ``ADDRESS`` at stage 1.
+request faults with cause ``ADDRESS`` at stage 1. With stage 2 disabled, an
+``S1ROOT`` with bit 28 set faults with cause ``ADDRESS`` at stage 1 before
+any read.
 
 The stage enables belong to the translation context. A stream never uses a
 translation made for a stream with other enables, even with the same world,
@@ -487,7 +489,7 @@ Word   Bits     Field
 
 One record is written per faulting walk, for the first non-speculative
 request attached to it, and one per request that faults with ``STREAM`` or
-``DESC_ACCESS``.
+``DESC_ACCESS``. A bare-mode address fault (stage 0) writes no record.
 
 Reset
 -----

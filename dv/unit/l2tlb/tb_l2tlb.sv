@@ -1,0 +1,1571 @@
+// Unit testbench of kt_l2tlb
+
+// Testbench helpers take whole integers, commands and entries and read only some of their bits
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_l2tlb;
+  import kt_pkg::*;
+
+  localparam int HIT_LATENCY = 3;
+  localparam int TEST_CYCLES = 60000;
+  localparam int MAX_REQUESTS = 65536;
+  localparam int WINDOW_BOUND = 10;
+  localparam int EPOCH_BOUND = 200;
+
+  logic clk;
+  logic rst_n;
+  int   cycle;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Unit under test
+  kt_l2_req_if port_if[NUM_PORTS] ();
+  kt_walk_if walk_if ();
+  kt_inv_if inv_if ();
+  logic idle;
+
+  kt_l2tlb dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ports(port_if),
+      .walk (walk_if),
+      .inv  (inv_if),
+      .idle (idle)
+  );
+
+  logic [NUM_PORTS-1:0] drive_valid;
+  l2_req_t drive_req[NUM_PORTS];
+  logic [NUM_PORTS-1:0] seen_ready;
+  logic [NUM_PORTS-1:0] seen_fill_valid;
+  fill_t seen_fill[NUM_PORTS];
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    assign port_if[port].req_valid = drive_valid[port];
+    assign port_if[port].req = drive_req[port];
+    assign seen_ready[port] = port_if[port].req_ready;
+    assign seen_fill_valid[port] = port_if[port].fill_valid;
+    assign seen_fill[port] = port_if[port].fill;
+  end
+
+  logic walk_req_ready;
+  logic walk_rsp_valid;
+  walk_rsp_t walk_rsp;
+  logic inv_apply;
+  inv_cmd_t inv_cmd;
+  logic inv_epoch;
+  logic inv_tables_changed;
+
+  assign walk_if.req_ready = walk_req_ready;
+  assign walk_if.rsp_valid = walk_rsp_valid;
+  assign walk_if.rsp = walk_rsp;
+  assign inv_if.apply = inv_apply;
+  assign inv_if.cmd = inv_cmd;
+  assign inv_if.epoch = inv_epoch;
+
+  // Test bookkeeping
+  string test_name;
+  int errors;
+  string first_error;
+  bit test_running;
+  int deadline;
+
+  function automatic void fail(string reason);
+    if (errors == 0) first_error = reason;
+    errors++;
+    $display("ERROR cycle %0d %s: %s", cycle, test_name, reason);
+  endfunction
+
+  // A failing assertion of the bound checker fails the running test. Verilator would stop
+  // at the first one, so the error limit is raised and its error count is watched instead.
+  int assertion_errors;
+
+  always @(posedge clk) begin
+`ifdef VERILATOR
+    int count;
+    count = $c32("Verilated::threadContextp()->errorCount()");
+    if (count != assertion_errors) begin
+      assertion_errors <= count;
+      if (test_running) fail("assertion of the bound checker failed");
+    end
+`endif
+    if (test_running && cycle > deadline) begin
+      $display("RESULT %s FAIL watchdog: no progress by cycle %0d", test_name, cycle);
+      $finish;
+    end
+  end
+
+  // Page map of the stand-in walker. A 1 GiB region's low index bits pick the layout of
+  // every page in it: bits 2:0 the page sizes, bit 4 global, bit 5 faulting.
+  // Tables change by generation: of everything, of a world, or of one VMID
+  int generation_all;
+  int generation_world[NUM_WORLDS];
+  int generation[bit [VMID_WIDTH:0]];
+  bit fault_enable;
+
+  function automatic logic [VPN_WIDTH-1:0] page(int region, int middle, int low);
+    page = {11'(region), 9'(middle), 9'(low)};
+  endfunction
+
+  function automatic logic [31:0] mix(logic [127:0] value);
+    logic [31:0] hash;
+    hash = 32'h811c_9dc5;
+    for (int index = 0; index < 16; index++) hash = (hash ^ 32'(value[index*8+:8])) * 32'h0100_0193;
+    mix = hash ^ (hash >> 15);
+  endfunction
+
+  function automatic int generation_of(logic world, logic [VMID_WIDTH-1:0] vmid);
+    generation_of = generation_all + generation_world[world] +
+        (generation.exists({world, vmid}) ? generation[{world, vmid}] : 0);
+  endfunction
+
+  function automatic void translate(ctx_t ctx, logic [VPN_WIDTH-1:0] vpn, int gen,
+                                    output entry_t entry, output fault_info_t fault);
+    page_size_e size;
+    page_size_e s1_size;
+    logic [VPN_WIDTH-1:0] mask;
+    logic [31:0] hash;
+    logic is_global;
+    case (vpn[20:18])
+      3'd0, 3'd6: begin
+        size = PAGE_4K;
+        s1_size = PAGE_4K;
+      end
+      3'd1, 3'd7: begin
+        size = PAGE_2M;
+        s1_size = PAGE_2M;
+      end
+      3'd2: begin
+        size = PAGE_1G;
+        s1_size = PAGE_1G;
+      end
+      3'd3: begin
+        size = PAGE_4K;
+        s1_size = PAGE_1G;
+      end
+      3'd4: begin
+        size = PAGE_2M;
+        s1_size = PAGE_1G;
+      end
+      default: begin
+        size = PAGE_4K;
+        s1_size = PAGE_2M;
+      end
+    endcase
+    if (!ctx.s1_enable) s1_size = size;
+    is_global = ctx.s1_enable && vpn[22];
+    mask = page_mask(size);
+    hash = mix(
+        128'({
+          ctx.world,
+          ctx.s1_enable,
+          ctx.s2_enable,
+          ctx.vmid,
+          is_global ? 16'h0 : ctx.asid,
+          gen,
+          vpn & mask
+        })
+    );
+    entry = '0;
+    entry.ctx = ctx;
+    entry.vpn = vpn;
+    entry.ppn = hash[PPN_WIDTH-1:0] & mask[PPN_WIDTH-1:0];
+    entry.size = size;
+    entry.s1_size = s1_size;
+    entry.is_global = is_global;
+    entry.perm = '{r: 1'b1, w: hash[28], x: hash[29], u: hash[30], d: hash[31]};
+    fault = '0;
+    if (fault_enable && vpn[23]) begin
+      entry = '0;
+      fault.cause = FAULT_INVALID;
+      fault.stage = 2'd1;
+      fault.gpa = {vpn, 12'h0};
+    end
+  endfunction
+
+  function automatic bit entry_matches(entry_t got, ctx_t ctx, logic [VPN_WIDTH-1:0] vpn, int gen);
+    entry_t want;
+    fault_info_t fault;
+    logic [VPN_WIDTH-1:0] mask;
+    translate(ctx, vpn, gen, want, fault);
+    mask = page_mask(want.size);
+    entry_matches = fault.cause == FAULT_NONE && got.size == want.size
+        && got.s1_size == want.s1_size && got.is_global == want.is_global
+        && got.perm == want.perm && got.ppn == want.ppn && (got.vpn & mask) == (vpn & mask)
+        && got.ctx.world == ctx.world && got.ctx.s1_enable == ctx.s1_enable
+        && got.ctx.s2_enable == ctx.s2_enable && got.ctx.vmid == ctx.vmid
+        && (want.is_global || got.ctx.asid == ctx.asid);
+  endfunction
+
+  // Model of what the L2 may hold: 4 KiB entries by exact context and page, superpages in
+  // a list. Replacement may drop entries at any time, so the model only rules hits out.
+  typedef struct {
+    ctx_t ctx;
+    logic [VPN_WIDTH-1:0] vpn;
+    page_size_e size;
+    page_size_e s1_size;
+    bit is_global;
+  } model_entry_t;
+
+  model_entry_t model_small[bit [$bits(ctx_t)+VPN_WIDTH-1:0]];
+  model_entry_t model_super[$];
+
+  function automatic bit super_covers(model_entry_t held, ctx_t ctx, logic [VPN_WIDTH-1:0] vpn);
+    super_covers = held.ctx.world == ctx.world && held.ctx.s1_enable == ctx.s1_enable
+        && held.ctx.s2_enable == ctx.s2_enable && held.ctx.vmid == ctx.vmid
+        && (held.ctx.asid == ctx.asid || held.is_global) && page_match(held.vpn, vpn, held.size);
+  endfunction
+
+  function automatic bit model_holds(ctx_t ctx, logic [VPN_WIDTH-1:0] vpn);
+    model_holds = model_small.exists({ctx, vpn});
+    foreach (model_super[index]) begin
+      if (super_covers(model_super[index], ctx, vpn)) model_holds = 1'b1;
+    end
+  endfunction
+
+  function automatic void model_add(entry_t entry);
+    model_entry_t held;
+    held = '{
+        ctx: entry.ctx,
+        vpn: entry.vpn,
+        size: entry.size,
+        s1_size: entry.s1_size,
+        is_global: entry.is_global
+    };
+    if (entry.size == PAGE_4K) begin
+      model_small[{entry.ctx, entry.vpn}] = held;
+    end else begin
+      for (int index = model_super.size() - 1; index >= 0; index--) begin
+        if (super_covers(
+                model_super[index], entry.ctx, entry.vpn & page_mask(entry.size)
+            ) || super_covers(
+                held,
+                model_super[index].ctx,
+                model_super[index].vpn & page_mask(
+                    model_super[index].size)
+            )) begin
+          model_super.delete(index);
+        end
+      end
+      model_super.push_back(held);
+    end
+  endfunction
+
+  // What a command must clear. SRAM keeps global entries per ASID, so an ASID command
+  // reaches the global 4 KiB entries of its own ASID only.
+  function automatic bit command_covers(inv_cmd_t command, model_entry_t held);
+    logic same_vm;
+    same_vm = held.ctx.world == command.world && held.ctx.vmid == command.vmid;
+    case (command.op)
+      CMD_INV_S1_ADDR:
+      command_covers = same_vm && (held.ctx.asid == command.asid || held.is_global) &&
+          page_match(held.vpn, command.vpn, held.s1_size);
+      CMD_INV_S1_ADDR_VMID:
+      command_covers = same_vm && page_match(held.vpn, command.vpn, held.s1_size);
+      CMD_INV_S2_ADDR, CMD_INV_VMID: command_covers = same_vm;
+      CMD_INV_ASID:
+      command_covers = same_vm && (held.ctx.asid == command.asid
+                                   || (held.is_global && held.size != PAGE_4K));
+      CMD_INV_WORLD: command_covers = held.ctx.world == command.world;
+      CMD_INV_ALL: command_covers = 1'b1;
+      default: command_covers = 1'b0;
+    endcase
+  endfunction
+
+  function automatic bit command_stales(inv_cmd_t command, logic world);
+    command_stales = command.op == CMD_INV_ALL || command.world == world;
+  endfunction
+
+  function automatic void model_invalidate(inv_cmd_t command);
+    bit [$bits(ctx_t)+VPN_WIDTH-1:0] keys[$];
+    foreach (model_small[key]) begin
+      if (command_covers(command, model_small[key])) keys.push_back(key);
+    end
+    foreach (keys[index]) model_small.delete(keys[index]);
+    for (int index = model_super.size() - 1; index >= 0; index--) begin
+      if (command_covers(command, model_super[index])) model_super.delete(index);
+    end
+  endfunction
+
+  // Requests
+  typedef struct {
+    int port;
+    ctx_t ctx;
+    logic [VPN_WIDTH-1:0] vpn;
+    bit prefetch;
+    bit no_merge;
+    int tag;
+    bit presented;
+    bit accepted;
+    int accept_cycle;
+    bit epoch;
+    bit in_window;
+    bit must_stale;
+    int gen;
+    bit walked;
+    int walk_cycle;
+    int enables_at_walk;
+    bit answered;
+    int answer;
+    bit done;
+    bit dropped;
+    int fill_cycle;
+    fill_t fill;
+  } request_t;
+
+  request_t requests[MAX_REQUESTS];
+  int request_count;
+  int port_queue[NUM_PORTS][$];
+  int driving[NUM_PORTS];
+  int tag_owner[NUM_PORTS][PEND_TAGS];
+  int port_gap_percent;
+
+  function automatic int send(int port, ctx_t ctx, logic [VPN_WIDTH-1:0] vpn, bit prefetch = 1'b0,
+                              bit no_merge = 1'b0);
+    int id;
+    id = request_count;
+    if (id == MAX_REQUESTS - 1) begin
+      $display("RESULT %s FAIL request table of the testbench full", test_name);
+      $finish;
+    end
+    request_count++;
+    requests[id] = '{fill: fill_t'('0), default: '0};
+    requests[id].port = port;
+    requests[id].ctx = ctx;
+    requests[id].vpn = vpn;
+    requests[id].prefetch = prefetch;
+    requests[id].no_merge = no_merge;
+    requests[id].tag = -1;
+    requests[id].answer = -1;
+    port_queue[port].push_back(id);
+    send = id;
+  endfunction
+
+  // Walk answers as sent, with the requests they answer
+  typedef struct {
+    walk_rsp_t rsp;
+    int ids[NUM_PORTS];
+    bit epoch;
+    int accept_cycle;
+    bit decided;
+  } answer_t;
+
+  answer_t answers[$];
+
+  // Stand-in walker
+  typedef struct {
+    bit active;
+    ctx_t ctx;
+    logic [VPN_WIDTH-1:0] vpn;
+    bit no_merge;
+    bit stale;
+    int finish;
+    logic [NUM_PORTS-1:0] port_mask;
+    logic [NUM_PORTS-1:0][PEND_TAG_WIDTH-1:0] tags;
+  } walk_t;
+
+  typedef struct {
+    walk_rsp_t rsp;
+    logic world;
+  } queued_rsp_t;
+
+  walk_t walks[WALK_SLOTS];
+  queued_rsp_t rsp_queue[$];
+  int walker_min_latency;
+  int walker_max_latency;
+  int walker_next_latency;
+  int walker_ready_percent;
+  int walker_stale_percent;
+  bit walker_force_stale;
+  bit walker_merge;
+  bit walker_hold;
+
+  // Random traffic settings
+  ctx_t traffic_contexts[$];
+  int invalidate_per_mille;
+
+  // Counters and measurements
+  int sram_enables;
+  int walk_requests;
+  int merged_walks;
+  int hit_fills;
+  int stale_fills;
+  int min_miss_latency;
+  int window_hits;
+  int window_misses;
+  logic window_world;
+  bit check_round_robin;
+  bit check_demand_first;
+  int round_robin_checks;
+  int last_round_robin_port;
+  int epoch_flip_cycle;
+  bit epoch_watch;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.sram_enable_any) sram_enables <= sram_enables + 1;
+  end
+
+  // Per-cycle model: handshakes, walker, fills, invalidations, then new requests
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_cycle();
+    end else begin
+      accept_requests();
+      walker_take_request();
+      walker_take_answer_handshake();
+      check_fills();
+      apply_command();
+      check_pending();
+      walker_step();
+    end
+    drive_requests();
+  end
+
+  function automatic void reset_cycle();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (seen_ready[port] || seen_fill_valid[port]) fail("port READY or VALID high in reset");
+    end
+    if (walk_if.req_valid || walk_if.rsp_ready) fail("walker READY or VALID high in reset");
+
+    // Everything in flight is lost, except what a port presents across the reset
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int tag = 0; tag < PEND_TAGS; tag++) begin
+        if (tag_owner[port][tag] >= 0 && tag_owner[port][tag] != driving[port]) begin
+          requests[tag_owner[port][tag]].dropped = 1'b1;
+          tag_owner[port][tag] = -1;
+        end
+      end
+    end
+    foreach (walks[slot]) walks[slot].active = 1'b0;
+    rsp_queue.delete();
+    answers.delete();
+    model_small.delete();
+    model_super.delete();
+    walk_rsp_valid <= 1'b0;
+    walk_req_ready <= 1'b0;
+  endfunction
+
+  function automatic void accept_requests();
+    logic [NUM_PORTS-1:0] demand;
+    int accepted_port;
+    accepted_port = -1;
+    demand = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      demand[port] = drive_valid[port] && !drive_req[port].prefetch;
+      if (drive_valid[port] && seen_ready[port]) begin
+        int id;
+        id = driving[port];
+        if (accepted_port >= 0) fail("two lookups accepted in one cycle");
+        accepted_port = port;
+        requests[id].accepted = 1'b1;
+        requests[id].accept_cycle = cycle;
+        requests[id].epoch = inv_epoch;
+        requests[id].gen = generation_of(requests[id].ctx.world, requests[id].ctx.vmid);
+        requests[id].in_window = inv_if.busy && window_world == requests[id].ctx.world;
+        requests[id].must_stale = requests[id].in_window;
+        driving[port] = -1;
+      end
+    end
+
+    if (check_demand_first && accepted_port >= 0 && demand != '0
+        && drive_req[accepted_port].prefetch) begin
+      fail("prefetch accepted while a demand request waited");
+    end
+    if (check_round_robin && demand == '1) begin
+      if (accepted_port < 0) begin
+        fail("no lookup accepted while four ports waited");
+      end else begin
+        if (last_round_robin_port >= 0 && accepted_port != (last_round_robin_port + 1) % NUM_PORTS)
+          fail($sformatf("port %0d served after port %0d", accepted_port, last_round_robin_port));
+        round_robin_checks++;
+      end
+      last_round_robin_port = accepted_port;
+    end else begin
+      last_round_robin_port = -1;
+    end
+  endfunction
+
+  function automatic void walker_take_request();
+    walk_req_t request;
+    int id;
+    bit attached;
+    if (!(walk_if.req_valid && walk_req_ready)) return;
+    request = walk_if.req;
+    id = tag_owner[request.port][request.req.tag];
+    walk_requests++;
+    if (id < 0) begin
+      fail($sformatf("walk request for idle port %0d tag %0d", request.port, request.req.tag));
+      return;
+    end
+    if (requests[id].walked) fail("request walked twice");
+    if (request.req.addr[VA_WIDTH-1:PAGE_SHIFT] != requests[id].vpn
+        || request.req.ctx != requests[id].ctx || request.req.no_merge != requests[id].no_merge
+        || request.req.prefetch != requests[id].prefetch) begin
+      fail("walk request differs from the port request");
+    end
+    requests[id].walked = 1'b1;
+    requests[id].walk_cycle = cycle;
+    requests[id].enables_at_walk = sram_enables;
+
+    attached = 1'b0;
+    foreach (walks[slot]) begin
+      if (!attached && walker_merge && walks[slot].active && !walks[slot].stale
+          && !walks[slot].no_merge && !request.req.no_merge && walks[slot].vpn == requests[id].vpn
+          && walks[slot].ctx == request.req.ctx && !walks[slot].port_mask[request.port]) begin
+        walks[slot].port_mask[request.port] = 1'b1;
+        walks[slot].tags[request.port] = request.req.tag;
+        attached = 1'b1;
+        merged_walks++;
+      end
+    end
+    foreach (walks[slot]) begin
+      if (!attached && !walks[slot].active) begin
+        int latency;
+        latency = walker_next_latency > 0 ? walker_next_latency :
+            $urandom_range(walker_max_latency, walker_min_latency);
+        walker_next_latency = 0;
+        walks[slot] = '{
+            active: 1'b1,
+            ctx: request.req.ctx,
+            vpn: requests[id].vpn,
+            no_merge: request.req.no_merge,
+            stale: 1'b0,
+            finish: cycle + latency,
+            port_mask: '0,
+            tags: '0
+        };
+        walks[slot].port_mask[request.port] = 1'b1;
+        walks[slot].tags[request.port] = request.req.tag;
+        attached = 1'b1;
+      end
+    end
+    if (!attached) fail("walker took a request with no free slot");
+  endfunction
+
+  function automatic void walker_take_answer_handshake();
+    answer_t answer;
+    if (!(walk_rsp_valid && walk_if.rsp_ready)) return;
+    answer.rsp = walk_rsp;
+    answer.epoch = inv_epoch;
+    answer.accept_cycle = cycle;
+    answer.decided = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      answer.ids[port] = -1;
+      if (walk_rsp.port_mask[port]) begin
+        int id;
+        id = tag_owner[port][walk_rsp.tags[port]];
+        answer.ids[port] = id;
+        if (id < 0) begin
+          fail("walker answered an unknown request");
+        end else begin
+          requests[id].answered = 1'b1;
+          requests[id].answer   = answers.size();
+        end
+      end
+    end
+    answers.push_back(answer);
+  endfunction
+
+  function automatic void check_fills();
+    int filled[$];
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      fill_t fill;
+      int id;
+      bit expected_stale;
+      if (!seen_fill_valid[port]) continue;
+      fill = seen_fill[port];
+      id   = tag_owner[port][fill.tag];
+      if (id < 0) begin
+        fail($sformatf("fill to port %0d tag %0d without a request", port, fill.tag));
+        continue;
+      end
+      if (!requests[id].accepted) fail("fill before the request was accepted");
+      expected_stale = requests[id].must_stale ||
+          (inv_apply && command_stales(inv_cmd, requests[id].ctx.world));
+      if (requests[id].walked) begin
+        answer_t answer;
+        if (!requests[id].answered) begin
+          fail("fill of a walked request before the walker answered");
+        end else begin
+          answer = answers[requests[id].answer];
+          expected_stale = expected_stale || answer.rsp.stale;
+          if (fill.entry != answer.rsp.entry || fill.fault != answer.rsp.fault)
+            fail($sformatf("port %0d fill differs from the walk answer", port));
+          if (cycle - requests[id].accept_cycle < min_miss_latency || min_miss_latency == 0)
+            min_miss_latency = cycle - requests[id].accept_cycle;
+          filled.push_back(requests[id].answer);
+        end
+      end else begin
+        hit_fills++;
+        if (cycle - requests[id].accept_cycle != HIT_LATENCY)
+          fail($sformatf("hit latency %0d", cycle - requests[id].accept_cycle));
+        if (requests[id].no_merge) fail("no_merge request answered from the L2");
+        if (fill.fault.cause != FAULT_NONE) fail("fault answered from the L2");
+        if (!entry_matches(
+                fill.entry,
+                requests[id].ctx,
+                requests[id].vpn,
+                generation_of(
+                    requests[id].ctx.world, requests[id].ctx.vmid)
+            ) && !(fill.stale && entry_matches(
+                fill.entry, requests[id].ctx, requests[id].vpn, requests[id].gen
+            ))) begin
+          entry_t want;
+          fault_info_t want_fault;
+          translate(requests[id].ctx, requests[id].vpn, generation_of(
+                    requests[id].ctx.world, requests[id].ctx.vmid), want, want_fault);
+          fail($sformatf(
+               "port %0d hit returned a wrong translation for vpn %h", port, requests[id].vpn));
+          $display(
+              "  ctx %p accepted %0d stale %0b generation %0d/%0d fault %0d\n  got  %p\n  want %p",
+              requests[id].ctx, requests[id].accept_cycle, fill.stale, requests[id].gen,
+              generation_of(requests[id].ctx.world, requests[id].ctx.vmid), want_fault.cause,
+              fill.entry, want);
+        end
+        if (!fill.stale && !model_holds(requests[id].ctx, requests[id].vpn))
+          fail($sformatf("port %0d hit on vpn %h that the L2 cannot hold", port, requests[id].vpn));
+        if (requests[id].in_window) window_hits++;
+      end
+      if (fill.stale != expected_stale)
+        fail($sformatf("port %0d fill stale %0b, expected %0b", port, fill.stale, expected_stale));
+      if (fill.stale) stale_fills++;
+      if (requests[id].in_window && requests[id].walked) window_misses++;
+      requests[id].done = 1'b1;
+      requests[id].fill_cycle = cycle;
+      requests[id].fill = fill;
+      tag_owner[port][fill.tag] = -1;
+    end
+
+    // Each answer reaches all its ports in one cycle and installs unless anything is stale
+    foreach (filled[index]) begin
+      int number;
+      bit install;
+      number = filled[index];
+      if (answers[number].decided) continue;
+      answers[number].decided = 1'b1;
+      install = !answers[number].rsp.stale && answers[number].rsp.fault.cause == FAULT_NONE;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        int id;
+        id = answers[number].ids[port];
+        if (id < 0) continue;
+        if (!requests[id].done || requests[id].fill_cycle != cycle)
+          fail("walk answer reached its ports in different cycles");
+        if (requests[id].must_stale) install = 1'b0;
+      end
+      if (install) model_add(answers[number].rsp.entry);
+    end
+  endfunction
+
+  function automatic void apply_command();
+    if (!inv_apply) return;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int tag = 0; tag < PEND_TAGS; tag++) begin
+        int id;
+        id = tag_owner[port][tag];
+        if (id >= 0 && requests[id].accepted && command_stales(inv_cmd, requests[id].ctx.world))
+          requests[id].must_stale = 1'b1;
+      end
+    end
+    foreach (walks[slot]) begin
+      if (walks[slot].active && command_stales(inv_cmd, walks[slot].ctx.world))
+        walks[slot].stale = 1'b1;
+    end
+    foreach (rsp_queue[index]) begin
+      if (command_stales(inv_cmd, rsp_queue[index].world)) rsp_queue[index].rsp.stale = 1'b1;
+    end
+    if ((inv_cmd.op == CMD_INV_S1_ADDR || inv_cmd.op == CMD_INV_S1_ADDR_VMID) && !inv_if.busy)
+      window_world = inv_cmd.world;
+    model_invalidate(inv_cmd);
+
+    // Software changed the tables before the command, so new walks see new translations
+    if (inv_tables_changed) begin
+      case (inv_cmd.op)
+        CMD_INV_ALL:   generation_all++;
+        CMD_INV_WORLD: generation_world[inv_cmd.world]++;
+        default: begin
+          if (!generation.exists({inv_cmd.world, inv_cmd.vmid}))
+            generation[{inv_cmd.world, inv_cmd.vmid}] = 0;
+          generation[{inv_cmd.world, inv_cmd.vmid}]++;
+        end
+      endcase
+    end
+  endfunction
+
+  // Work of an epoch keeps its pending bit high, and an old epoch drains
+  function automatic void check_pending();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int tag = 0; tag < PEND_TAGS; tag++) begin
+        int id;
+        id = tag_owner[port][tag];
+        if (id >= 0 && requests[id].accepted && requests[id].accept_cycle < cycle
+            && !requests[id].walked && !inv_if.pending[requests[id].epoch]) begin
+          fail("lookup in the L2 without its epoch pending");
+        end
+      end
+    end
+    foreach (answers[number]) begin
+      if (!answers[number].decided && answers[number].accept_cycle < cycle
+          && !inv_if.pending[answers[number].epoch]) begin
+        fail("install without its epoch pending");
+      end
+    end
+    if (epoch_watch && !inv_if.pending[!inv_epoch]) epoch_watch = 1'b0;
+    if (epoch_watch && cycle - epoch_flip_cycle > EPOCH_BOUND) begin
+      fail("old epoch still pending");
+      epoch_watch = 1'b0;
+    end
+  endfunction
+
+  function automatic void walker_step();
+    int free;
+    foreach (walks[slot]) begin
+      if (walks[slot].active && cycle >= walks[slot].finish) begin
+        queued_rsp_t queued;
+        entry_t entry;
+        fault_info_t fault;
+        translate(walks[slot].ctx, walks[slot].vpn, generation_of(
+                  walks[slot].ctx.world, walks[slot].ctx.vmid), entry, fault);
+        queued.rsp = '0;
+        queued.rsp.port_mask = walks[slot].port_mask;
+        queued.rsp.tags = walks[slot].tags;
+        queued.rsp.stale = walks[slot].stale || walker_force_stale ||
+            $urandom_range(99) < walker_stale_percent;
+        queued.rsp.entry = entry;
+        queued.rsp.fault = fault;
+        queued.world = walks[slot].ctx.world;
+        rsp_queue.push_back(queued);
+        walks[slot].active = 1'b0;
+      end
+    end
+
+    if (!walk_rsp_valid || walk_if.rsp_ready) begin
+      if (rsp_queue.size() > 0 && !walker_hold) begin
+        walk_rsp <= rsp_queue.pop_front().rsp;
+        walk_rsp_valid <= 1'b1;
+      end else begin
+        walk_rsp_valid <= 1'b0;
+      end
+    end
+
+    free = 0;
+    foreach (walks[slot]) if (!walks[slot].active) free++;
+    walk_req_ready <= free > 0 && $urandom_range(99) < walker_ready_percent;
+  endfunction
+
+  // Ports present a queued request as soon as one of their tags is free
+  function automatic void drive_requests();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (driving[port] >= 0) continue;
+      drive_valid[port] <= 1'b0;
+      if (port_queue[port].size() > 0 && $urandom_range(99) >= port_gap_percent) begin
+        int tag;
+        tag = -1;
+        for (int step = 0; step < PEND_TAGS; step++) begin
+          int candidate;
+          candidate = (step + request_count + port) % PEND_TAGS;
+          if (tag < 0 && tag_owner[port][candidate] < 0) tag = candidate;
+        end
+        if (tag >= 0) begin
+          int id;
+          l2_req_t request;
+          id = port_queue[port].pop_front();
+          tag_owner[port][tag] = id;
+          driving[port] = id;
+          requests[id].tag = tag;
+          requests[id].presented = 1'b1;
+          request = '0;
+          request.tag = PEND_TAG_WIDTH'(tag);
+          request.prefetch = requests[id].prefetch;
+          request.no_merge = requests[id].no_merge;
+          request.epoch = inv_epoch;
+          request.ctx = requests[id].ctx;
+          request.s1_root = VPN_WIDTH'(mix({requests[id].ctx, 8'h1}));
+          request.s2_root = PPN_WIDTH'(mix({requests[id].ctx, 8'h2}));
+          request.addr = {requests[id].vpn, 12'($urandom_range(4095))};
+          request.access = 3'($urandom_range(7));
+          request.sid = 8'($urandom_range(255));
+          drive_req[port]   <= request;
+          drive_valid[port] <= 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Test steps
+  task automatic reset_dut(int cycles);
+    rst_n <= 1'b0;
+    inv_apply <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic apply(cmd_op_e op, logic world, logic [VMID_WIDTH-1:0] vmid,
+                       logic [ASID_WIDTH-1:0] asid, logic [VPN_WIDTH-1:0] vpn);
+    inv_cmd_t command;
+    command = '0;
+    command.op = op;
+    command.world = world;
+    command.vmid = vmid;
+    command.asid = asid;
+    command.vpn = vpn;
+    @(posedge clk);
+    inv_apply <= 1'b1;
+    inv_cmd   <= command;
+    @(posedge clk);
+    inv_apply <= 1'b0;
+  endtask
+
+  task automatic wait_not_busy();
+    do @(negedge clk); while (inv_if.busy);
+  endtask
+
+  task automatic wait_done(int id);
+    while (!requests[id].done) @(posedge clk);
+  endtask
+
+  function automatic bit all_done();
+    all_done = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (port_queue[port].size() > 0 || driving[port] >= 0) all_done = 1'b0;
+      for (int tag = 0; tag < PEND_TAGS; tag++) if (tag_owner[port][tag] >= 0) all_done = 1'b0;
+    end
+  endfunction
+
+  task automatic drain();
+    while (!all_done() || !idle || inv_if.busy) @(posedge clk);
+  endtask
+
+  // Send one request and wait for its fill
+  task automatic lookup(int port, ctx_t ctx, logic [VPN_WIDTH-1:0] vpn, output int id,
+                        input bit no_merge = 1'b0);
+    id = send(port, ctx, vpn, 1'b0, no_merge);
+    wait_done(id);
+  endtask
+
+  task automatic expect_hit(int port, ctx_t ctx, logic [VPN_WIDTH-1:0] vpn, string what);
+    int id;
+    lookup(port, ctx, vpn, id);
+    if (requests[id].walked) fail($sformatf("%s: expected an L2 hit on vpn %h", what, vpn));
+  endtask
+
+  task automatic expect_walk(int port, ctx_t ctx, logic [VPN_WIDTH-1:0] vpn, string what);
+    int id;
+    lookup(port, ctx, vpn, id);
+    if (!requests[id].walked) fail($sformatf("%s: expected a walk for vpn %h", what, vpn));
+  endtask
+
+  function automatic ctx_t context_of(logic world, int vmid, int asid, bit s1_enable = 1'b1,
+                                      bit s2_enable = 1'b1);
+    context_of = '{
+        world: world,
+        s1_enable: s1_enable,
+        s2_enable: s2_enable,
+        vmid: VMID_WIDTH'(vmid),
+        asid: ASID_WIDTH'(asid)
+    };
+  endfunction
+
+  task automatic start_test(string name);
+    test_name = name;
+    errors = 0;
+    first_error = "";
+    walker_min_latency = 1;
+    walker_max_latency = 1;
+    walker_next_latency = 0;
+    walker_ready_percent = 100;
+    walker_stale_percent = 0;
+    walker_force_stale = 1'b0;
+    walker_merge = 1'b1;
+    walker_hold = 1'b0;
+    fault_enable = 1'b0;
+    port_gap_percent = 0;
+    check_round_robin = 1'b0;
+    check_demand_first = 1'b0;
+    round_robin_checks = 0;
+    epoch_watch = 1'b0;
+    invalidate_per_mille = 3;
+    request_count = 0;
+    sram_enables = 0;
+    walk_requests = 0;
+    merged_walks = 0;
+    hit_fills = 0;
+    stale_fills = 0;
+    min_miss_latency = 0;
+    window_hits = 0;
+    window_misses = 0;
+    inv_epoch <= 1'b0;
+    generation.delete();
+    generation_all   = 0;
+    generation_world = '{0, 0};
+    inv_tables_changed <= 1'b0;
+    reset_dut(4);
+    @(posedge clk);
+    deadline = cycle + TEST_CYCLES;
+    test_running = 1'b1;
+  endtask
+
+  task automatic finish_test();
+    drain();
+    repeat (2) @(posedge clk);
+    if (!idle) fail("not idle after the traffic drained");
+    if (inv_if.pending != 2'b00) fail("epoch still pending after the traffic drained");
+    if (inv_if.busy) fail("busy after the traffic drained");
+    test_running = 1'b0;
+    if (errors == 0) $display("RESULT %s PASS", test_name);
+    else $display("RESULT %s FAIL %s", test_name, first_error);
+  endtask
+
+  // Tests
+
+  // L2 hit three cycles after the handshake and one lookup per cycle
+  task automatic test_hit_latency();
+    ctx_t ctx;
+    int id;
+    int ids[$];
+    int accepts[$];
+    start_test("hit_latency");
+    ctx = context_of(1, 1, 1);
+    expect_walk(0, ctx, page(0, 1, 1), "first access");
+    $display("MEASURE tb_l2tlb miss_to_fill %0d cycles with a one-cycle walker", min_miss_latency);
+    lookup(0, ctx, page(0, 1, 1), id);
+    if (requests[id].walked) fail("second access missed");
+    $display("MEASURE tb_l2tlb hit_to_fill %0d cycles target 3",
+             requests[id].fill_cycle - requests[id].accept_cycle);
+
+    for (int index = 0; index < 8; index++) expect_walk(index % 4, ctx, page(0, 2, index), "fill");
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      ids.push_back(send(port, ctx, page(0, 2, port)));
+      ids.push_back(send(port, ctx, page(0, 2, port + 4)));
+    end
+    foreach (ids[index]) begin
+      wait_done(ids[index]);
+      if (requests[ids[index]].walked) fail("back-to-back access missed");
+      accepts.push_back(requests[ids[index]].accept_cycle);
+    end
+    accepts.sort();
+    for (int index = 1; index < accepts.size(); index++) begin
+      if (accepts[index] != accepts[index-1] + 1) fail("lookups not accepted one per cycle");
+    end
+    $display("MEASURE tb_l2tlb lookups_per_cycle %0.2f target 1",
+             real'(accepts.size()) / real'(accepts[accepts.size()-1] - accepts[0] + 1));
+    finish_test();
+  endtask
+
+  // Superpage hits leave the SRAM off, a 4 KiB hit enables one bank once
+  task automatic test_superpage_sram_off();
+    ctx_t ctx;
+    ctx_t other;
+    int   enables_before;
+    int   id;
+    start_test("superpage_sram_off");
+    ctx = context_of(0, 2, 7);
+    expect_walk(0, ctx, page(1, 5, 0), "2M fill");
+    expect_walk(1, ctx, page(2, 0, 0), "1G fill");
+    expect_walk(2, ctx, page(0, 3, 3), "4K fill");
+    repeat (4) @(posedge clk);
+    enables_before = sram_enables;
+    for (int index = 0; index < 6; index++) begin
+      expect_hit(index % 4, ctx, page(1, 5, index * 37), "2M hit");
+      expect_hit((index + 1) % 4, ctx, page(2, index * 50, index * 3), "1G hit");
+    end
+    repeat (4) @(posedge clk);
+    if (sram_enables != enables_before)
+      fail($sformatf("superpage hits enabled SRAM %0d times", sram_enables - enables_before));
+    $display("MEASURE tb_l2tlb sram_enables_per_superpage_hit %0.2f target 0",
+             real'(sram_enables - enables_before) / 12.0);
+    enables_before = sram_enables;
+    expect_hit(3, ctx, page(0, 3, 3), "4K hit");
+    repeat (4) @(posedge clk);
+    if (sram_enables != enables_before + 1) fail("4K hit did not enable SRAM exactly once");
+
+    // A context with no tag reads nothing before its walk
+    other = context_of(0, 2, 8);
+    enables_before = sram_enables;
+    lookup(0, other, page(0, 3, 3), id);
+    if (!requests[id].walked || requests[id].enables_at_walk != enables_before)
+      fail("lookup of an untagged context enabled SRAM");
+    finish_test();
+  endtask
+
+  // Miss, walk, install and later hit for every page layout and context kind
+  task automatic test_miss_install_sizes();
+    ctx_t contexts[3];
+    int   id;
+    start_test("miss_install_sizes");
+    contexts[0] = context_of(1, 3, 4);
+    contexts[1] = context_of(1, 3, 4, 1'b0, 1'b1);
+    contexts[2] = context_of(0, 5, 9, 1'b1, 1'b0);
+    foreach (contexts[number]) begin
+      for (int layout = 0; layout < 8; layout++) begin
+        for (int shared = 0; shared < 2; shared++) begin
+          int region;
+          region = layout + 16 * shared;
+          expect_walk(layout % 4, contexts[number], page(region, 4, 2 + layout), "cold");
+          expect_hit((layout + 1) % 4, contexts[number], page(region, 4, 2 + layout), "same page");
+          if (layout inside {1, 2, 4, 7})
+            expect_hit((layout + 2) % 4, contexts[number], page(region, 4, 100), "same superpage");
+          if (layout == 2)
+            expect_hit((layout + 3) % 4, contexts[number], page(region, 200, 7), "same 1G page");
+        end
+      end
+    end
+
+    // Faults are delivered and never installed
+    fault_enable = 1'b1;
+    lookup(0, contexts[0], page(32, 1, 1), id);
+    if (!requests[id].walked || requests[id].fill.fault.cause == FAULT_NONE)
+      fail("fault answer not delivered");
+    expect_walk(1, contexts[0], page(32, 1, 1), "after fault");
+    lookup(2, contexts[0], page(33, 1, 0), id);
+    expect_walk(3, contexts[0], page(33, 1, 0), "after superpage fault");
+    finish_test();
+  endtask
+
+  // One walk answers several ports in the same cycle
+  task automatic test_merged_walk();
+    ctx_t ctx;
+    int first;
+    int second;
+    int ids[$];
+    int walks_before;
+    start_test("merged_walk");
+    ctx = context_of(1, 6, 2);
+    walker_min_latency = 30;
+    walker_max_latency = 30;
+    first = send(0, ctx, page(0, 7, 7));
+    second = send(1, ctx, page(0, 7, 7));
+    wait_done(first);
+    wait_done(second);
+    if (requests[first].answer != requests[second].answer || requests[first].answer < 0)
+      fail("two requests for one page not answered by one walk");
+    if (requests[first].fill_cycle != requests[second].fill_cycle)
+      fail("merged answer reached the ports in different cycles");
+
+    for (int port = 0; port < NUM_PORTS; port++) ids.push_back(send(port, ctx, page(1, 9, 0)));
+    foreach (ids[index]) wait_done(ids[index]);
+    for (int index = 1; index < ids.size(); index++) begin
+      if (requests[ids[index]].fill_cycle != requests[ids[0]].fill_cycle)
+        fail("four-port answer reached the ports in different cycles");
+    end
+
+    // no_merge requests walk on their own even when the page is cached
+    walks_before = walk_requests;
+    first = send(2, ctx, page(0, 7, 7), 1'b0, 1'b1);
+    second = send(3, ctx, page(0, 11, 0));
+    ids.delete();
+    ids.push_back(send(0, ctx, page(0, 11, 0), 1'b0, 1'b1));
+    foreach (ids[index]) wait_done(ids[index]);
+    wait_done(first);
+    wait_done(second);
+    if (!requests[first].walked) fail("no_merge request answered from the L2");
+    if (requests[ids[0]].answer == requests[second].answer) fail("no_merge request shared a walk");
+    if (walk_requests - walks_before != 3) fail("unexpected number of walks");
+    $display("INFO merged walks: %0d", merged_walks);
+    finish_test();
+  endtask
+
+  // Round-robin over four ports, demand ahead of prefetch
+  task automatic test_round_robin();
+    ctx_t ctx;
+    int ids[$];
+    int last_demand;
+    int first_prefetch;
+    start_test("round_robin");
+    ctx = context_of(0, 1, 1);
+    for (int index = 0; index < 8; index++) expect_walk(index % 4, ctx, page(0, 0, index), "fill");
+    repeat (4) @(posedge clk);
+
+    check_round_robin = 1'b1;
+    for (int round = 0; round < 12; round++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        ids.push_back(send(port, ctx, page(0, 0, (round + port) % 8)));
+      end
+    end
+    foreach (ids[index]) wait_done(ids[index]);
+    check_round_robin = 1'b0;
+    if (round_robin_checks < 40)
+      fail($sformatf("round-robin seen in only %0d cycles", round_robin_checks));
+
+    ids.delete();
+    check_demand_first = 1'b1;
+    for (int index = 0; index < 10; index++) begin
+      ids.push_back(send(0, ctx, page(0, 0, index % 8), 1'b1));
+      ids.push_back(send(1, ctx, page(0, 0, (index + 1) % 8)));
+      ids.push_back(send(2, ctx, page(0, 0, (index + 2) % 8)));
+    end
+    foreach (ids[index]) wait_done(ids[index]);
+    check_demand_first = 1'b0;
+    last_demand = 0;
+    first_prefetch = cycle;
+    foreach (ids[index]) begin
+      if (requests[ids[index]].prefetch) begin
+        if (requests[ids[index]].accept_cycle < first_prefetch)
+          first_prefetch = requests[ids[index]].accept_cycle;
+      end else if (requests[ids[index]].accept_cycle > last_demand) begin
+        last_demand = requests[ids[index]].accept_cycle;
+      end
+    end
+    if (first_prefetch < last_demand) fail("prefetch served before the demand requests");
+    finish_test();
+  endtask
+
+  // Context table full: tags are reused after their entries are cleared (DR-03)
+  task automatic test_context_reuse();
+    ctx_t ctx;
+    ctx_t late;
+    int   id;
+    int   misses;
+    int   late_id;
+    start_test("context_reuse");
+
+    for (int asid = 1; asid <= 20; asid++) begin
+      expect_walk(asid % 4, context_of(1, 9, asid), page(0, 0, asid), "fill");
+    end
+    misses = 0;
+    for (int asid = 1; asid <= 20; asid++) begin
+      lookup(asid % 4, context_of(1, 9, asid), page(0, 0, asid), id);
+      if (requests[id].walked) misses++;
+    end
+    if (misses < 4) fail($sformatf("only %0d of 20 contexts lost their entries", misses));
+    $display("INFO contexts that lost entries: %0d of 20", misses);
+
+    // A walk is in flight while sixteen other contexts take every tag
+    late = context_of(1, 9, 100);
+    walker_next_latency = 300;
+    late_id = send(0, late, page(0, 5, 5));
+    while (!requests[late_id].walked) @(posedge clk);
+    for (int asid = 200; asid < 216; asid++) begin
+      expect_walk(asid % 4, context_of(1, 9, asid), page(0, 1, asid), "tag taker");
+    end
+    wait_done(late_id);
+    expect_hit(1, late, page(0, 5, 5), "late install");
+    for (int asid = 200; asid < 216; asid++) begin
+      ctx = context_of(1, 9, asid);
+      expect_walk(asid % 4, ctx, page(0, 5, 5), "other context, same page");
+    end
+    finish_test();
+  endtask
+
+  // Global entries are shared by ASIDs through the superpage array, kept per ASID in
+  // SRAM, and never shared across VMIDs or worlds (DR-04)
+  task automatic test_global_entries();
+    ctx_t own;
+    ctx_t other_asid;
+    ctx_t other_vmid;
+    ctx_t other_world;
+    int   id;
+    start_test("global_entries");
+    own = context_of(1, 1, 1);
+    other_asid = context_of(1, 1, 2);
+    other_vmid = context_of(1, 2, 1);
+    other_world = context_of(0, 1, 1);
+    lookup(0, own, page(16, 0, 3), id);
+    if (!requests[id].fill.entry.is_global) fail("4K page not global");
+    lookup(1, own, page(17, 2, 0), id);
+    if (!requests[id].fill.entry.is_global) fail("2M page not global");
+    expect_hit(2, own, page(16, 0, 3), "own 4K");
+    expect_hit(3, own, page(17, 2, 9), "own 2M");
+    expect_hit(0, other_asid, page(17, 2, 20), "other ASID 2M");
+    expect_walk(1, other_asid, page(16, 0, 3), "other ASID 4K");
+    expect_hit(2, other_asid, page(16, 0, 3), "other ASID 4K copy");
+    expect_walk(3, other_vmid, page(16, 0, 3), "other VMID 4K");
+    expect_walk(0, other_vmid, page(17, 2, 0), "other VMID 2M");
+    expect_walk(1, other_world, page(16, 0, 3), "other world 4K");
+    expect_walk(2, other_world, page(17, 2, 0), "other world 2M");
+    finish_test();
+  endtask
+
+  // An install replaces the entry that holds its page
+  task automatic test_install_replace();
+    ctx_t ctx;
+    int   id;
+    int   enables_before;
+    start_test("install_replace");
+    ctx = context_of(0, 4, 4);
+    expect_walk(0, ctx, page(0, 3, 9), "4K fill");
+    expect_walk(1, ctx, page(1, 3, 0), "2M fill");
+    expect_walk(2, ctx, page(2, 0, 0), "1G fill");
+
+    // The tables change, and a no_merge request walks and replaces the old entry
+    generation[{ctx.world, ctx.vmid}] = 1;
+    enables_before = sram_enables;
+    lookup(3, ctx, page(0, 3, 9), id, 1'b1);
+    if (!requests[id].walked || requests[id].enables_at_walk != enables_before)
+      fail("no_merge request looked up the SRAM");
+    expect_hit(0, ctx, page(0, 3, 9), "replaced 4K");
+    lookup(1, ctx, page(1, 3, 5), id, 1'b1);
+    expect_hit(2, ctx, page(1, 3, 0), "replaced 2M");
+    lookup(3, ctx, page(2, 7, 7), id, 1'b1);
+    expect_hit(0, ctx, page(2, 1, 1), "replaced 1G");
+    finish_test();
+  endtask
+
+  // A stale walk answer is delivered to every requester and installed nowhere
+  task automatic test_stale_answer();
+    ctx_t ctx;
+    int   first;
+    int   second;
+    start_test("stale_answer");
+    ctx = context_of(1, 8, 3);
+    walker_min_latency = 20;
+    walker_max_latency = 20;
+    walker_force_stale = 1'b1;
+    first = send(0, ctx, page(0, 4, 4));
+    second = send(2, ctx, page(0, 4, 4));
+    wait_done(first);
+    wait_done(second);
+    if (!requests[first].fill.stale || !requests[second].fill.stale)
+      fail("stale answer delivered as fresh");
+    first = send(1, ctx, page(1, 4, 0));
+    wait_done(first);
+    walker_force_stale = 1'b0;
+    expect_walk(3, ctx, page(0, 4, 4), "after stale 4K answer");
+    expect_walk(0, ctx, page(1, 4, 3), "after stale 2M answer");
+    expect_hit(1, ctx, page(0, 4, 4), "after fresh answer");
+    finish_test();
+  endtask
+
+  // An address invalidation in a splintered context clears the whole context (DR-16)
+  task automatic test_splinter_invalidate();
+    ctx_t split;
+    ctx_t plain;
+    ctx_t neighbour;
+    start_test("splinter_invalidate");
+    split = context_of(1, 3, 1);
+    plain = context_of(1, 3, 2);
+    neighbour = context_of(1, 3, 3);
+    for (int index = 0; index < 4; index++) begin
+      expect_walk(index, split, page(3, index, 5 * index), "splinter fill");
+    end
+    expect_walk(0, split, page(4, 0, 0), "2M splinter fill");
+    expect_walk(1, split, page(4, 1, 0), "2M splinter fill");
+    for (int index = 0; index < 3; index++) expect_walk(index, plain, page(0, 1, index), "fill");
+    expect_walk(3, neighbour, page(3, 0, 5), "neighbour fill");
+
+    apply(CMD_INV_S1_ADDR, 1'b1, 3, 1, page(3, 7, 100));
+    wait_not_busy();
+    for (int index = 0; index < 4; index++) begin
+      expect_walk(index, split, page(3, index, 5 * index), "splinter after invalidation");
+    end
+    for (int index = 0; index < 3; index++) expect_hit(index, plain, page(0, 1, index), "plain");
+    expect_hit(3, neighbour, page(3, 0, 5), "neighbour");
+
+    apply(CMD_INV_S1_ADDR, 1'b1, 3, 1, page(4, 3, 7));
+    wait_not_busy();
+    expect_walk(0, split, page(4, 0, 9), "2M splinter after invalidation");
+    expect_walk(1, split, page(4, 1, 9), "2M splinter after invalidation");
+
+    apply(CMD_INV_S1_ADDR, 1'b1, 3, 2, page(0, 1, 0));
+    wait_not_busy();
+    expect_walk(0, plain, page(0, 1, 0), "plain page invalidated");
+    expect_hit(1, plain, page(0, 1, 1), "plain neighbour kept");
+    expect_hit(2, plain, page(0, 1, 2), "plain neighbour kept");
+    finish_test();
+  endtask
+
+  // Lookups that start before the set is cleared are stale and install nothing
+  task automatic test_invalidate_window();
+    ctx_t ctx;
+    ctx_t busy_ctx;
+    int ids[$];
+    int id;
+    int start;
+    int busy_cycles;
+    start_test("invalidate_window");
+    ctx = context_of(0, 2, 2);
+    busy_ctx = context_of(1, 2, 2);
+    expect_walk(0, ctx, page(0, 2, 2), "fill");
+    for (int port = 1; port < NUM_PORTS; port++)
+      expect_walk(port, busy_ctx, page(0, 6, port), "fill");
+    for (int round = 0; round < 30; round++) begin
+      for (int port = 1; port < NUM_PORTS; port++)
+      ids.push_back(send(port, busy_ctx, page(0, 6, port)));
+    end
+    repeat (6) @(posedge clk);
+
+    start = cycle;
+    apply(CMD_INV_S1_ADDR, 1'b0, 2, 2, page(0, 2, 2));
+    id = send(0, ctx, page(0, 2, 2));
+    busy_cycles = 0;
+    do begin
+      @(negedge clk);
+      if (inv_if.busy) busy_cycles++;
+    end while (inv_if.busy || cycle <= start + 3);
+    wait_done(id);
+    if (!requests[id].in_window) fail("lookup did not start inside the invalidation window");
+    if (!requests[id].fill.stale) fail("lookup inside the window not stale");
+    if (busy_cycles > WINDOW_BOUND) fail($sformatf("set read waited %0d cycles", busy_cycles));
+    $display("MEASURE tb_l2tlb address_invalidation_busy %0d cycles under demand traffic",
+             busy_cycles);
+    $display("INFO window lookup %s", requests[id].walked ? "walked" : "hit the old entry");
+    foreach (ids[index]) wait_done(ids[index]);
+    expect_walk(0, ctx, page(0, 2, 2), "after the set was cleared");
+    expect_hit(1, ctx, page(0, 2, 2), "after a fresh fill");
+
+    // A window lookup that walks installs nothing
+    walker_min_latency = 5;
+    walker_max_latency = 5;
+    apply(CMD_INV_S1_ADDR, 1'b0, 2, 2, page(0, 9, 9));
+    id = send(2, ctx, page(0, 12, 12));
+    wait_done(id);
+    if (requests[id].in_window) begin
+      if (!requests[id].fill.stale) fail("walked lookup inside the window not stale");
+      expect_walk(3, ctx, page(0, 12, 12), "after a window walk");
+    end else begin
+      fail("second lookup did not start inside the window");
+    end
+    finish_test();
+  endtask
+
+  // Every invalidation scope clears what it names and keeps the rest
+  task automatic test_invalidate_scopes();
+    ctx_t contexts[8];
+    cmd_op_e ops[8];
+    int id;
+    start_test("invalidate_scopes");
+    for (int index = 0; index < 8; index++) begin
+      contexts[index] = context_of(index[2], 1 + index[1], 1 + index[0]);
+    end
+    ops = '{
+        CMD_INV_S1_ADDR,
+        CMD_INV_S1_ADDR_VMID,
+        CMD_INV_ASID,
+        CMD_INV_VMID,
+        CMD_INV_S2_ADDR,
+        CMD_INV_WORLD,
+        CMD_INV_STREAM,
+        CMD_INV_ALL
+    };
+    foreach (ops[number]) begin
+      int busy_seen;
+      foreach (contexts[index]) begin
+        lookup(index % 4, contexts[index], page(0, 0, 4 * index), id);
+        lookup(index % 4, contexts[index], page(0, 0, 4 * index + 1), id);
+        lookup(index % 4, contexts[index], page(16, 0, 4 * index + 2), id);
+        lookup(index % 4, contexts[index], page(1, 1, 0), id);
+        lookup(index % 4, contexts[index], page(17, 2, 0), id);
+      end
+      repeat (4) @(posedge clk);
+      busy_seen = 0;
+      apply(ops[number], 1'b1, 1, 1, ops[number] == CMD_INV_S1_ADDR ? page(16, 0, 4 * 5 + 2) : page(
+            0, 0, 4 * 5));
+      do begin
+        @(negedge clk);
+        if (inv_if.busy) busy_seen++;
+      end while (inv_if.busy);
+      if (busy_seen > 0 && !(ops[number] inside {CMD_INV_S1_ADDR, CMD_INV_S1_ADDR_VMID}))
+        fail($sformatf("%s left busy high", ops[number].name()));
+      foreach (contexts[index]) begin
+        logic [VPN_WIDTH-1:0] pages[5];
+        pages = '{
+            page(0, 0, 4 * index),
+            page(0, 0, 4 * index + 1),
+            page(16, 0, 4 * index + 2),
+            page(1, 1, 0),
+            page(17, 2, 0)
+        };
+        foreach (pages[slot]) begin
+          if (model_holds(contexts[index], pages[slot]))
+            expect_hit(index % 4, contexts[index], pages[slot], ops[number].name());
+          else expect_walk(index % 4, contexts[index], pages[slot], ops[number].name());
+        end
+      end
+    end
+
+    finish_test();
+  endtask
+
+  // Random traffic over the given contexts, optionally with a reset in the middle of it
+  function automatic void default_contexts();
+    traffic_contexts.delete();
+    traffic_contexts.push_back(context_of(0, 1, 1));
+    traffic_contexts.push_back(context_of(0, 1, 2));
+    traffic_contexts.push_back(context_of(1, 1, 1));
+    traffic_contexts.push_back(context_of(1, 2, 1));
+    traffic_contexts.push_back(context_of(1, 2, 3, 1'b0, 1'b1));
+    traffic_contexts.push_back(context_of(0, 3, 1, 1'b1, 1'b0));
+  endfunction
+
+  task automatic random_traffic(int cycles, int reset_at);
+    ctx_t contexts[$];
+    contexts = traffic_contexts;
+    for (int step = 0; step < cycles; step++) begin
+      @(posedge clk);
+      inv_apply <= 1'b0;
+      inv_tables_changed <= 1'b0;
+      if (step == reset_at) begin
+        int first;
+        int presented[$];
+        int gap;
+        bit served;
+        gap = port_gap_percent;
+        port_gap_percent = 0;
+        rst_n <= 1'b0;
+        repeat (2) @(posedge clk);
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          foreach (port_queue[port][index]) requests[port_queue[port][index]].dropped = 1'b1;
+          port_queue[port].delete();
+        end
+        first = send(0, contexts[0], page(0, 0, 0));
+        @(posedge clk);
+        #1;
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          if (driving[port] >= 0) presented.push_back(driving[port]);
+        end
+        port_gap_percent = gap;
+        rst_n <= 1'b1;
+        @(posedge clk);
+        #1;
+        served = 1'b0;
+        foreach (presented[index]) begin
+          if (requests[presented[index]].accepted
+              && requests[presented[index]].accept_cycle == cycle - 1) begin
+            served = 1'b1;
+          end
+        end
+        if (!served) fail("no request accepted in the first cycle after reset");
+        wait_done(first);
+        if (!requests[first].walked) fail("L2 hit after reset");
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (port_queue[port].size() < 3 && $urandom_range(99) < 50) begin
+          int number;
+          int region;
+          number = $urandom_range(contexts.size() - 1);
+          region = $urandom_range(7) + 16 * $urandom_range(1) + 32 * ($urandom_range(15) == 0);
+          void'(send(
+              port,
+              contexts[number],
+              page(
+                  region, $urandom_range(1), $urandom_range(7)
+              ),
+              $urandom_range(
+                  9
+              ) == 0,
+              $urandom_range(
+                  29) == 0
+          ));
+        end
+      end
+      if ($urandom_range(999) < invalidate_per_mille) begin
+        inv_cmd_t command;
+        int number;
+        number = $urandom_range(contexts.size() - 1);
+        command = '0;
+        command.op = cmd_op_e'($urandom_range(8, 1));
+        command.world = contexts[number].world;
+        command.vmid = contexts[number].vmid;
+        command.asid = contexts[number].asid;
+        command.vpn =
+            page($urandom_range(7) + 16 * $urandom_range(1), $urandom_range(1), $urandom_range(7));
+        inv_tables_changed <= command.op inside {CMD_INV_S2_ADDR, CMD_INV_VMID, CMD_INV_WORLD,
+                                                 CMD_INV_ALL}
+            && $urandom_range(
+            1
+        ) == 1;
+        inv_apply <= 1'b1;
+        inv_cmd <= command;
+      end
+      if ($urandom_range(399) == 0 && !epoch_watch) begin
+        inv_epoch <= !inv_epoch;
+        epoch_flip_cycle = cycle + 1;
+        epoch_watch = 1'b1;
+      end
+    end
+    @(posedge clk);
+    inv_apply <= 1'b0;
+  endtask
+
+  task automatic test_reset_traffic();
+    start_test("reset_traffic");
+    walker_min_latency = 1;
+    walker_max_latency = 40;
+    walker_ready_percent = 70;
+    port_gap_percent = 20;
+    default_contexts();
+    random_traffic(4000, 2000);
+    drain();
+    if (!idle) fail("not idle after reset and drain");
+    finish_test();
+  endtask
+
+  task automatic test_random();
+    start_test("random");
+    walker_min_latency = 1;
+    walker_max_latency = 60;
+    walker_ready_percent = 70;
+    walker_stale_percent = 3;
+    fault_enable = 1'b1;
+    port_gap_percent = 30;
+    default_contexts();
+    random_traffic(30000, -1);
+    drain();
+    $display(
+        "INFO random: %0d requests, %0d hits, %0d walks, %0d merged, %0d stale fills, %0d SRAM enables",
+        request_count, hit_fills, walk_requests, merged_walks, stale_fills, sram_enables);
+    if (hit_fills < 1000 || merged_walks < 10 || stale_fills < 10)
+      fail("random traffic reached too few hits, merges or stale answers");
+    finish_test();
+  endtask
+
+  // More contexts than tags under concurrent traffic, so tags are reused while other
+  // lookups are in flight
+  task automatic test_context_thrash();
+    start_test("context_thrash");
+    walker_min_latency = 1;
+    walker_max_latency = 8;
+    traffic_contexts.delete();
+    for (int index = 0; index < 40; index++) begin
+      traffic_contexts.push_back(context_of(1'(index % 2), 1 + index % 3, 1 + index));
+    end
+    invalidate_per_mille = 1;
+    random_traffic(20000, -1);
+    drain();
+    $display("INFO context_thrash: %0d requests, %0d hits, %0d walks", request_count, hit_fills,
+             walk_requests);
+    if (hit_fills < 1000) fail("context thrash reached too few hits");
+    finish_test();
+  endtask
+
+  // Run
+  initial begin
+    string only;
+    rst_n = 1'b0;
+    inv_apply = 1'b0;
+    inv_cmd = '0;
+    inv_epoch = 1'b0;
+    inv_tables_changed = 1'b0;
+    drive_valid = '0;
+    walk_req_ready = 1'b0;
+    walk_rsp_valid = 1'b0;
+    walk_rsp = '0;
+    test_running = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      driving[port] = -1;
+      for (int tag = 0; tag < PEND_TAGS; tag++) tag_owner[port][tag] = -1;
+    end
+    if (!$value$plusargs("TEST=%s", only)) only = "";
+    assertion_errors = 0;
+`ifdef VERILATOR
+    $c("Verilated::threadContextp()->errorLimit(1000000);");
+`endif
+
+    if (only == "" || only == "hit_latency") test_hit_latency();
+    if (only == "" || only == "superpage_sram_off") test_superpage_sram_off();
+    if (only == "" || only == "miss_install_sizes") test_miss_install_sizes();
+    if (only == "" || only == "merged_walk") test_merged_walk();
+    if (only == "" || only == "round_robin") test_round_robin();
+    if (only == "" || only == "context_reuse") test_context_reuse();
+    if (only == "" || only == "global_entries") test_global_entries();
+    if (only == "" || only == "install_replace") test_install_replace();
+    if (only == "" || only == "stale_answer") test_stale_answer();
+    if (only == "" || only == "splinter_invalidate") test_splinter_invalidate();
+    if (only == "" || only == "invalidate_window") test_invalidate_window();
+    if (only == "" || only == "invalidate_scopes") test_invalidate_scopes();
+    if (only == "" || only == "context_thrash") test_context_thrash();
+    if (only == "" || only == "reset_traffic") test_reset_traffic();
+    if (only == "" || only == "random") test_random();
+    $finish;
+  end
+endmodule

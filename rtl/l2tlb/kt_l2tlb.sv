@@ -1,0 +1,723 @@
+// Shared L2 TLB: 1,024 4 KiB entries in two SRAM banks and 64 superpage entries in flops.
+// Port misses, walk answers and address invalidations share one pipeline: arbitration and
+// context tag, superpage search and SRAM address, SRAM read and way compare, fill register.
+// Misses wait in a small queue for the walker, and each walk answer is installed and sent to
+// every port that waits on it in the same cycle.
+module kt_l2tlb
+  import kt_pkg::*;
+  import kt_l2tlb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    kt_l2_req_if.l2 ports[kt_pkg::NUM_PORTS],
+    kt_walk_if.l2 walk,
+    kt_inv_if.unit inv,
+    output logic idle
+);
+  // Port signals
+  logic [NUM_PORTS-1:0] port_req_valid;
+  logic [NUM_PORTS-1:0] port_req_ready;
+  l2_req_t port_req[NUM_PORTS];
+  logic [NUM_PORTS-1:0] port_fill_valid;
+  fill_t port_fill[NUM_PORTS];
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    assign port_req_valid[port] = ports[port].req_valid;
+    assign port_req[port] = ports[port].req;
+    assign ports[port].req_ready = port_req_ready[port];
+    assign ports[port].fill_valid = port_fill_valid[port];
+    assign ports[port].fill = port_fill[port];
+  end
+
+  // Pipeline registers
+  logic m_valid;
+  op_t m_op;
+  logic r_valid;
+  op_t r_op;
+  logic r_sram_read;
+  logic [L2_SUPER_ENTRIES-1:0] r_super_hit;
+  logic [GROUP_SIZE-1:0][L2_WAYS-1:0] r_way_ok;
+  logic [GROUP_SIZE-1:0][L2_WAYS-1:0] r_way_valid;
+  logic [GROUP_SIZE-1:0][LRU_WIDTH-1:0] r_lru;
+  logic sram_write;
+
+  // Fill registers. Entry and fault are shared, because one operation fills per cycle.
+  logic [NUM_PORTS-1:0] fill_valid_q;
+  logic [NUM_PORTS-1:0][PEND_TAG_WIDTH-1:0] fill_tag_q;
+  logic [NUM_PORTS-1:0] fill_stale_q;
+  logic [NUM_PORTS-1:0] fill_world_q;
+  entry_t fill_entry_q;
+  fault_info_t fill_fault_q;
+  logic fill_epoch_q;
+
+  // Invalidation commands
+
+  logic apply;
+  inv_cmd_t cmd;
+  logic [NUM_WORLDS-1:0] apply_world;
+  logic apply_address;
+  logic [NUM_WORLDS-1:0] flash_world;
+
+  assign apply = rst_n && inv.apply;
+  assign cmd = inv.cmd;
+  assign apply_address = apply && (cmd.op == CMD_INV_S1_ADDR || cmd.op == CMD_INV_S1_ADDR_VMID);
+
+  // Every carrier of the command's world turns stale, whatever the operation
+  always_comb begin
+    for (int world = 0; world < NUM_WORLDS; world++) begin
+      apply_world[world] = apply && (cmd.op == CMD_INV_ALL || cmd.world == 1'(world));
+      flash_world[world] = apply_world[world] && (cmd.op == CMD_INV_WORLD || cmd.op == CMD_INV_ALL);
+    end
+  end
+
+  // Request table, one slot per port and pending tag, from acceptance to fill
+
+  logic [NUM_PORTS-1:0][PEND_TAGS-1:0] request_busy;
+  logic [NUM_PORTS-1:0][PEND_TAGS-1:0] request_walking;
+  logic [NUM_PORTS-1:0][PEND_TAGS-1:0] request_world;
+  logic [NUM_PORTS-1:0][PEND_TAGS-1:0] request_stale;
+  logic [NUM_PORTS-1:0][PEND_TAGS-1:0] request_epoch;
+  logic [NUM_PORTS-1:0][PEND_TAGS-1:0] stale_now;
+  logic [NUM_PORTS-1:0][PEND_TAGS-1:0] answered;
+  logic [NUM_PORTS-1:0] grant_lookup;
+  logic [NUM_PORTS-1:0] start_stale;
+  logic walk_req_valid;
+  logic walk_req_ready;
+  walk_req_t miss_head;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int tag = 0; tag < PEND_TAGS; tag++) begin
+        stale_now[port][tag] = request_stale[port][tag] || apply_world[request_world[port][tag]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_busy <= '0;
+      request_walking <= '0;
+      request_world <= '0;
+      request_stale <= '0;
+      request_epoch <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int tag = 0; tag < PEND_TAGS; tag++) begin
+          if (answered[port][tag]) request_busy[port][tag] <= 1'b0;
+          if (stale_now[port][tag]) request_stale[port][tag] <= 1'b1;
+          if (walk_req_valid && walk_req_ready && miss_head.port == PORT_WIDTH'(port)
+              && miss_head.req.tag == PEND_TAG_WIDTH'(tag)) begin
+            request_walking[port][tag] <= 1'b1;
+          end
+          if (grant_lookup[port] && port_req[port].tag == PEND_TAG_WIDTH'(tag)) begin
+            request_busy[port][tag] <= 1'b1;
+            request_walking[port][tag] <= 1'b0;
+            request_world[port][tag] <= port_req[port].ctx.world;
+            request_stale[port][tag] <= start_stale[port];
+            request_epoch[port][tag] <= inv.epoch;
+          end
+        end
+      end
+    end
+  end
+
+  // Install queue for walk answers
+
+  install_t install_head;
+  logic install_head_valid;
+  logic install_in_ready;
+  logic install_pop;
+  logic [INSTALL_COUNT_WIDTH-1:0] unused_install_count;
+  logic [1:0][INSTALL_COUNT_WIDTH-1:0] install_epoch_count;
+  logic walk_rsp_valid;
+  walk_rsp_t walk_rsp;
+
+  assign walk_rsp_valid = walk.rsp_valid;
+  assign walk_rsp = walk.rsp;
+
+  kt_fifo #(
+      .WIDTH($bits(install_t)),
+      .DEPTH(INSTALL_QUEUE_DEPTH)
+  ) u_install_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(walk_rsp_valid),
+      .in_ready(install_in_ready),
+      .in_data({inv.epoch, walk_rsp}),
+      .out_valid(install_head_valid),
+      .out_ready(install_pop),
+      .out_data(install_head),
+      .count(unused_install_count)
+  );
+
+  assign walk.rsp_ready = install_in_ready;
+
+  // Installs count against the epoch of their arrival until they retire
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      install_epoch_count <= '0;
+    end else begin
+      for (int epoch = 0; epoch < 2; epoch++) begin
+        install_epoch_count[epoch] <= install_epoch_count[epoch]
+            + INSTALL_COUNT_WIDTH'(walk_rsp_valid && install_in_ready && inv.epoch == 1'(epoch))
+            - INSTALL_COUNT_WIDTH'(install_pop && install_head.epoch == 1'(epoch));
+      end
+    end
+  end
+
+  // Miss queue to the walker
+
+  walk_req_t miss_in;
+  logic miss_push;
+  logic miss_in_ready;
+  logic [MISS_COUNT_WIDTH-1:0] miss_count;
+
+  kt_fifo #(
+      .WIDTH($bits(walk_req_t)),
+      .DEPTH(MISS_QUEUE_DEPTH)
+  ) u_miss_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(miss_push),
+      .in_ready(miss_in_ready),
+      .in_data(miss_in),
+      .out_valid(walk_req_valid),
+      .out_ready(walk_req_ready),
+      .out_data(miss_head),
+      .count(miss_count)
+  );
+
+  assign walk.req_valid = walk_req_valid;
+  assign walk.req = miss_head;
+  assign walk_req_ready = walk.req_ready;
+
+  // Address invalidation waiting for its set read
+
+  logic inv_pending;
+  logic inv_world;
+  logic [VPN_WIDTH-1:0] inv_vpn;
+  logic [L2_CTX_ENTRIES-1:0] inv_cover_all;
+  logic [L2_CTX_ENTRIES-1:0] inv_cover_global;
+  logic inv_done;
+  logic [NUM_WORLDS-1:0] window;
+
+  logic [L2_CTX_ENTRIES-1:0] cover_all;
+  logic [L2_CTX_ENTRIES-1:0] cover_global;
+  logic [L2_CTX_ENTRIES-1:0] splintered;
+  logic [L2_CTX_ENTRIES-1:0] splintered_global;
+  logic [L2_CTX_ENTRIES-1:0] ctx_flash;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inv_pending <= 1'b0;
+    end else begin
+      if (inv_done) inv_pending <= 1'b0;
+      if (apply_address && !inv_pending) inv_pending <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (apply_address && !inv_pending) begin
+      inv_world <= cmd.world;
+      inv_vpn <= cmd.vpn;
+      inv_cover_all <= cover_all;
+      inv_cover_global <= cover_global;
+    end
+  end
+
+  // A lookup of the world that starts before the set is cleared may still hit the old
+  // entry, so it is stale from the start and nothing it brings back is installed.
+  always_comb begin
+    for (int world = 0; world < NUM_WORLDS; world++) begin
+      window[world] = inv_pending && inv_world == 1'(world);
+    end
+  end
+
+  assign inv.busy = inv_pending;
+
+  // Flash clears by context. A splintered context loses everything on an address command
+  // that reaches its entries, and so does every covered context when a set read is
+  // already waiting.
+  always_comb begin
+    ctx_flash = '0;
+    if (apply) begin
+      case (cmd.op)
+        CMD_INV_S1_ADDR, CMD_INV_S1_ADDR_VMID: begin
+          if (inv_pending) ctx_flash = cover_all | cover_global;
+          else ctx_flash = (cover_all & splintered) | (cover_global & splintered_global);
+        end
+        CMD_INV_S2_ADDR, CMD_INV_ASID, CMD_INV_VMID, CMD_INV_WORLD, CMD_INV_ALL: begin
+          ctx_flash = cover_all;
+        end
+        default: ctx_flash = '0;
+      endcase
+    end
+  end
+
+  // Arbitration stage (cycle 2)
+
+  logic [L2_BANKS-1:0] bank_block;
+  logic [1:0] lookups_in_flight;
+  logic lookup_room;
+  logic [NUM_PORTS-1:0] lookup_valid;
+  logic [NUM_PORTS-1:0] lookup_prefetch;
+  logic install_usable;
+  logic install_sram;
+  logic install_super;
+  logic install_in_pipe;
+  logic install_waiting;
+  logic install_valid;
+  logic inv_in_pipe;
+  logic inv_waiting;
+  logic inv_valid;
+  logic grant_install;
+  logic grant_inv;
+  logic a_valid;
+  op_t a_op;
+  ctx_t a_ctx;
+  logic ctx_hit;
+  logic [L2_CTX_TAG_WIDTH-1:0] ctx_tag;
+  logic allocate;
+  logic [L2_CTX_TAG_WIDTH-1:0] allocate_tag;
+  logic [L2_CTX_ENTRIES-1:0] in_use;
+
+  // An SRAM install writes in the read stage, so the next operation must keep off its bank
+  always_comb begin
+    for (int bank = 0; bank < L2_BANKS; bank++) begin
+      bank_block[bank] = m_valid && m_op.kind == OP_INSTALL && m_op.write_sram
+          && m_op.vpn[0] == 1'(bank);
+    end
+  end
+
+  // Every lookup in flight may still need a miss queue slot
+  assign lookups_in_flight = 2'(m_valid && m_op.kind == OP_LOOKUP)
+      + 2'(r_valid && r_op.kind == OP_LOOKUP);
+  assign lookup_room = miss_in_ready
+      && (int'(miss_count) + int'(lookups_in_flight) < MISS_QUEUE_DEPTH);
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      lookup_valid[port] = port_req_valid[port] && lookup_room
+          && !bank_block[port_req[port].addr[PAGE_SHIFT]];
+      lookup_prefetch[port] = port_req[port].prefetch;
+      start_stale[port] = window[port_req[port].ctx.world] || apply_world[port_req[port].ctx.world];
+    end
+  end
+
+  assign install_usable = !install_head.rsp.stale && install_head.rsp.fault.cause == FAULT_NONE;
+  assign install_sram = install_usable && install_head.rsp.entry.size == PAGE_4K;
+  assign install_super = install_usable && install_head.rsp.entry.size != PAGE_4K;
+  assign install_in_pipe = (m_valid && m_op.kind == OP_INSTALL)
+      || (r_valid && r_op.kind == OP_INSTALL);
+  assign install_waiting = install_head_valid && !install_in_pipe;
+  assign install_valid = install_waiting
+      && !(install_sram && bank_block[install_head.rsp.entry.vpn[0]]);
+
+  assign inv_in_pipe = (m_valid && m_op.kind == OP_INV_READ)
+      || (r_valid && r_op.kind == OP_INV_READ);
+  assign inv_waiting = inv_pending && !inv_in_pipe;
+  assign inv_valid = inv_waiting && !bank_block[inv_vpn[0]];
+
+  kt_l2tlb_arb u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lookup_valid(lookup_valid),
+      .lookup_prefetch(lookup_prefetch),
+      .install_valid(install_valid),
+      .inv_valid(inv_valid),
+      .install_waiting(install_waiting),
+      .inv_waiting(inv_waiting),
+      .grant_lookup(grant_lookup),
+      .grant_install(grant_install),
+      .grant_inv(grant_inv)
+  );
+
+  assign port_req_ready = grant_lookup;
+  assign a_valid = (|grant_lookup) || grant_install || grant_inv;
+
+  always_comb begin
+    a_ctx = install_head.rsp.entry.ctx;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (grant_lookup[port]) a_ctx = port_req[port].ctx;
+    end
+  end
+
+  // Context tag
+  always_comb begin
+    for (int entry = 0; entry < L2_CTX_ENTRIES; entry++) begin
+      in_use[entry] = (m_valid && m_op.tag_valid && m_op.tag == L2_CTX_TAG_WIDTH'(entry))
+          || (r_valid && r_op.tag_valid && r_op.tag == L2_CTX_TAG_WIDTH'(entry));
+    end
+  end
+
+  assign allocate = grant_install && install_sram && !ctx_hit;
+
+  always_comb begin
+    a_op = '0;
+    a_op.ctx = a_ctx;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (grant_lookup[port]) begin
+        a_op.kind = OP_LOOKUP;
+        a_op.port = PORT_WIDTH'(port);
+        a_op.req  = port_req[port];
+        a_op.vpn  = port_req[port].addr[VA_WIDTH-1:PAGE_SHIFT];
+      end
+    end
+    if (grant_install) begin
+      a_op.kind = OP_INSTALL;
+      a_op.vpn = install_head.rsp.entry.vpn;
+      a_op.is_global = install_head.rsp.entry.is_global;
+      a_op.write_sram = install_sram;
+      a_op.write_super = install_super;
+    end
+    if (grant_inv) begin
+      a_op.kind = OP_INV_READ;
+      a_op.vpn  = inv_vpn;
+    end
+    a_op.tag_valid = !grant_inv && (ctx_hit || allocate);
+    a_op.tag = ctx_hit ? ctx_tag : allocate_tag;
+  end
+
+  kt_l2tlb_ctx u_ctx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lookup_ctx(a_ctx),
+      .lookup_hit(ctx_hit),
+      .lookup_tag(ctx_tag),
+      .allocate(allocate),
+      .in_use(in_use),
+      .allocate_tag(allocate_tag),
+      .write_valid(sram_write),
+      .write_tag(r_op.tag),
+      .write_splintered(install_head.rsp.entry.s1_size != PAGE_4K),
+      .write_global(install_head.rsp.entry.is_global),
+      .cmd(cmd),
+      .cover_all(cover_all),
+      .cover_global(cover_global),
+      .splintered(splintered),
+      .splintered_global(splintered_global),
+      .flash(ctx_flash)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) m_valid <= 1'b0;
+    else m_valid <= a_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    m_op <= a_op;
+  end
+
+  // Match stage (cycle 3): superpage search, flop state of eight sets, SRAM address
+
+  logic super_compare;
+  logic [L2_SUPER_ENTRIES-1:0] super_hit;
+  logic [GROUP_SIZE-1:0][L2_WAYS-1:0] group_valid;
+  logic [GROUP_SIZE-1:0][L2_WAYS-1:0] group_global;
+  logic [GROUP_SIZE-1:0][L2_WAYS-1:0][L2_CTX_TAG_WIDTH-1:0] group_tag;
+  logic [GROUP_SIZE-1:0][LRU_WIDTH-1:0] group_lru;
+  logic [GROUP_SIZE-1:0][L2_WAYS-1:0] way_ok;
+  logic sram_read;
+
+  assign super_compare = m_valid && ((m_op.kind == OP_LOOKUP && !m_op.req.no_merge)
+      || (m_op.kind == OP_INSTALL && (m_op.write_sram || m_op.write_super)));
+
+  // A way is a candidate when it belongs to the operation's context, or for an
+  // invalidation read, to a context the command covers
+  always_comb begin
+    for (int member = 0; member < GROUP_SIZE; member++) begin
+      for (int way = 0; way < L2_WAYS; way++) begin
+        if (m_op.kind == OP_INV_READ) begin
+          way_ok[member][way] = group_valid[member][way]
+              && (inv_cover_all[group_tag[member][way]]
+                  || (inv_cover_global[group_tag[member][way]] && group_global[member][way]));
+        end else begin
+          way_ok[member][way] = group_valid[member][way] && m_op.tag_valid
+              && group_tag[member][way] == m_op.tag;
+        end
+      end
+    end
+  end
+
+  // The SRAM stays off for a superpage hit, for a context without a tag and for a
+  // no_merge request, which always goes to the walker
+  assign sram_read = m_valid && ((m_op.kind == OP_LOOKUP && !m_op.req.no_merge
+                                  && m_op.tag_valid && !(|super_hit))
+                                 || (m_op.kind == OP_INSTALL && m_op.write_sram)
+                                 || m_op.kind == OP_INV_READ);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) r_valid <= 1'b0;
+    else r_valid <= m_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    r_op <= m_op;
+    r_sram_read <= sram_read;
+    r_super_hit <= super_hit;
+    r_way_ok <= way_ok;
+    r_way_valid <= group_valid;
+    r_lru <= group_lru;
+  end
+
+  // Read stage (cycle 4): way compare, answers, installs, set clear
+
+  logic [GROUP_WIDTH-1:0] read_member;
+  logic [L2_WAYS-1:0] set_way_ok;
+  logic [L2_WAYS-1:0] set_way_valid;
+  logic [LRU_WIDTH-1:0] set_lru;
+  logic [L2_BANKS-1:0][L2_WAYS-1:0][L2_RAM_WIDTH-1:0] bank_read_data;
+  ram_word_t [L2_WAYS-1:0] words;
+  logic [L2_WAYS-1:0] way_hit;
+  ram_word_t hit_word;
+  logic [L2_SUPER_ENTRIES-1:0] super_written;
+  logic [L2_SUPER_ENTRIES-1:0] super_live;
+  entry_t super_entry;
+  entry_t sram_entry;
+  logic lookup_super;
+  logic lookup_sram;
+  logic install_stale;
+  logic install_write;
+  logic super_write;
+  logic [WAY_WIDTH-1:0] install_way;
+  ram_word_t install_word;
+  logic [SPARE_WIDTH-1:0] unused_word_spare;
+
+  assign read_member = r_op.vpn[GROUP_WIDTH-1:0];
+  assign set_way_ok = r_way_ok[read_member];
+  assign set_way_valid = r_way_valid[read_member];
+  assign set_lru = r_lru[read_member];
+
+  always_comb begin
+    hit_word = '0;
+    for (int way = 0; way < L2_WAYS; way++) begin
+      words[way] = ram_word_t'(bank_read_data[r_op.vpn[0]][way]);
+      way_hit[way] = r_sram_read && set_way_ok[way]
+          && words[way].vpn_tag == r_op.vpn[VPN_WIDTH-1:INDEX_WIDTH];
+      if (way_hit[way]) hit_word = hit_word | words[way];
+    end
+  end
+
+  assign unused_word_spare = hit_word.spare;
+
+  // A superpage entry rewritten since the match stage no longer holds what matched
+  assign super_live = r_super_hit & ~super_written;
+
+  always_comb begin
+    sram_entry = '0;
+    sram_entry.ctx = r_op.ctx;
+    sram_entry.vpn = r_op.vpn;
+    sram_entry.ppn = hit_word.ppn;
+    sram_entry.size = PAGE_4K;
+    sram_entry.s1_size = hit_word.s1_size;
+    sram_entry.is_global = hit_word.is_global;
+    sram_entry.perm = hit_word.perm;
+  end
+
+  assign lookup_super = r_valid && r_op.kind == OP_LOOKUP && (|super_live);
+  assign lookup_sram = r_valid && r_op.kind == OP_LOOKUP && !(|super_live) && (|way_hit);
+  assign miss_push = r_valid && r_op.kind == OP_LOOKUP && !lookup_super && !lookup_sram;
+  assign miss_in = '{port: r_op.port, req: r_op.req};
+
+  // An install writes only when neither the walk nor any requester waiting on it is stale
+  always_comb begin
+    install_stale = install_head.rsp.stale;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (install_head.rsp.port_mask[port] && stale_now[port][install_head.rsp.tags[port]]) begin
+        install_stale = 1'b1;
+      end
+    end
+  end
+
+  assign install_write = r_valid && r_op.kind == OP_INSTALL && !install_stale
+      && install_head.rsp.fault.cause == FAULT_NONE;
+  assign sram_write = install_write && r_op.write_sram;
+  assign super_write = install_write && r_op.write_super;
+  assign install_pop = r_valid && r_op.kind == OP_INSTALL;
+  assign inv_done = r_valid && r_op.kind == OP_INV_READ;
+
+  // Install way: the one already holding the page, else an invalid one, else the victim
+  always_comb begin
+    if (|way_hit) install_way = first_way(way_hit);
+    else if (!(&set_way_valid)) install_way = first_way(~set_way_valid);
+    else install_way = lru_victim(set_lru);
+  end
+
+  always_comb begin
+    install_word = '0;
+    install_word.is_global = install_head.rsp.entry.is_global;
+    install_word.vpn_tag = install_head.rsp.entry.vpn[VPN_WIDTH-1:INDEX_WIDTH];
+    install_word.ppn = install_head.rsp.entry.ppn;
+    install_word.perm = install_head.rsp.entry.perm;
+    install_word.s1_size = install_head.rsp.entry.s1_size;
+  end
+
+  // Answers
+  logic [NUM_PORTS-1:0] answer_valid;
+  logic [NUM_PORTS-1:0][PEND_TAG_WIDTH-1:0] answer_tag;
+  logic [NUM_PORTS-1:0] answer_stale;
+  logic [NUM_PORTS-1:0] answer_world;
+  entry_t answer_entry;
+  fault_info_t answer_fault;
+  logic answer_epoch;
+
+  always_comb begin
+    answer_valid = '0;
+    answer_tag = '0;
+    answer_stale = '0;
+    answer_world = '0;
+    answer_entry = lookup_super ? super_entry : sram_entry;
+    answer_fault = '0;
+    answer_epoch = request_epoch[r_op.port][r_op.req.tag];
+    answered = '0;
+    if (lookup_super || lookup_sram) begin
+      answer_valid[r_op.port] = 1'b1;
+      answer_tag[r_op.port] = r_op.req.tag;
+      answer_stale[r_op.port] = stale_now[r_op.port][r_op.req.tag];
+      answer_world[r_op.port] = request_world[r_op.port][r_op.req.tag];
+      answered[r_op.port][r_op.req.tag] = 1'b1;
+    end
+    if (install_pop) begin
+      answer_entry = install_head.rsp.entry;
+      answer_fault = install_head.rsp.fault;
+      answer_epoch = install_head.epoch;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (install_head.rsp.port_mask[port]) begin
+          answer_valid[port] = 1'b1;
+          answer_tag[port] = install_head.rsp.tags[port];
+          answer_stale[port] = install_head.rsp.stale || stale_now[port][install_head.rsp.tags[port]];
+          answer_world[port] = request_world[port][install_head.rsp.tags[port]];
+          answered[port][install_head.rsp.tags[port]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Flop state, superpage array and SRAM banks
+
+  logic [L2_CTX_ENTRIES-1:0] flash_tag;
+  logic [L2_WAYS-1:0] install_way_select;
+  logic [L2_BANKS-1:0] bank_enable;
+  logic [L2_BANKS-1:0] bank_write;
+
+  // Read by testbenches through the hierarchy to count SRAM activity
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic sram_enable_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign install_way_select = L2_WAYS'(1) << install_way;
+
+  // A reused tag loses its old entries in the cycle it is allocated
+  always_comb begin
+    flash_tag = ctx_flash;
+    if (allocate) flash_tag[allocate_tag] = 1'b1;
+  end
+
+  kt_l2tlb_meta u_meta (
+      .clk(clk),
+      .rst_n(rst_n),
+      .group(m_op.vpn[INDEX_WIDTH-1:GROUP_WIDTH]),
+      .group_valid(group_valid),
+      .group_global(group_global),
+      .group_tag(group_tag),
+      .group_lru(group_lru),
+      .write_valid(sram_write),
+      .write_index(r_op.vpn[INDEX_WIDTH-1:0]),
+      .write_way(install_way_select),
+      .write_world(r_op.ctx.world),
+      .write_global(r_op.is_global),
+      .write_tag(r_op.tag),
+      .clear_valid(inv_done),
+      .clear_index(r_op.vpn[INDEX_WIDTH-1:0]),
+      .clear_way(way_hit),
+      .touch_valid(lookup_sram || sram_write),
+      .touch_index(r_op.vpn[INDEX_WIDTH-1:0]),
+      .touch_way(sram_write ? install_way : first_way(way_hit)),
+      .flash_tag(flash_tag),
+      .flash_world(flash_world)
+  );
+
+  kt_l2tlb_super u_super (
+      .clk(clk),
+      .rst_n(rst_n),
+      .compare_valid(super_compare),
+      .compare_ctx(m_op.ctx),
+      .compare_vpn(m_op.vpn),
+      .compare_size(m_op.kind == OP_INSTALL ? install_head.rsp.entry.size : PAGE_4K),
+      .compare_global(m_op.is_global),
+      .compare_hit(super_hit),
+      .read_select(super_live),
+      .read_entry(super_entry),
+      .written(super_written),
+      .touch_valid(lookup_super),
+      .touch_select(super_live),
+      .clear_valid(install_write),
+      .clear_select(r_super_hit),
+      .write_valid(super_write),
+      .write_entry(install_head.rsp.entry),
+      .apply(apply),
+      .cmd(cmd)
+  );
+
+  for (genvar bank = 0; bank < L2_BANKS; bank++) begin : g_bank
+    logic bank_read;
+
+    assign bank_read = sram_read && m_op.vpn[0] == 1'(bank);
+    assign bank_write[bank] = sram_write && r_op.vpn[0] == 1'(bank);
+    assign bank_enable[bank] = rst_n && (bank_read || bank_write[bank]);
+
+    kt_l2tlb_bank u_bank (
+        .clk(clk),
+        .enable(bank_enable[bank]),
+        .write(bank_write[bank]),
+        .write_way(install_way_select),
+        .addr(bank_write[bank] ? r_op.vpn[INDEX_WIDTH-1:1] : m_op.vpn[INDEX_WIDTH-1:1]),
+        .write_data(install_word),
+        .read_data(bank_read_data[bank])
+    );
+  end
+
+  assign sram_enable_any = |bank_enable;
+
+  // Fill registers (cycle 5)
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fill_valid_q <= '0;
+    else fill_valid_q <= answer_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    fill_tag_q   <= answer_tag;
+    fill_stale_q <= answer_stale;
+    fill_world_q <= answer_world;
+    fill_entry_q <= answer_entry;
+    fill_fault_q <= answer_fault;
+    fill_epoch_q <= answer_epoch;
+  end
+
+  // A command applied in the fill cycle still marks the fill
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_fill_valid[port] = rst_n && fill_valid_q[port];
+      port_fill[port].tag   = fill_tag_q[port];
+      port_fill[port].stale = fill_stale_q[port] || apply_world[fill_world_q[port]];
+      port_fill[port].entry = fill_entry_q;
+      port_fill[port].fault = fill_fault_q;
+    end
+  end
+
+  // Epochs and idle
+
+  always_comb begin
+    for (int epoch = 0; epoch < 2; epoch++) begin
+      logic [NUM_PORTS-1:0][PEND_TAGS-1:0] in_epoch;
+      in_epoch = epoch == 1 ? request_epoch : ~request_epoch;
+      inv.pending[epoch] = (|(request_busy & ~request_walking & in_epoch))
+          || install_epoch_count[epoch] != '0
+          || ((|fill_valid_q) && fill_epoch_q == 1'(epoch));
+    end
+  end
+
+  assign idle = !(|request_busy) && !install_head_valid && !m_valid && !r_valid
+      && !(|fill_valid_q) && !inv_pending;
+endmodule
