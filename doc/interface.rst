@@ -156,8 +156,8 @@ clk                  in     1
 rst_n                in     1     Synchronous, active low
 ==================  =====  =====  ===========================================
 
-``RD`` is the ring message width given in *Shootdown ring and sync
-protocol*.
+``RD`` is the ring message width, 84 bits, laid out in *Shootdown ring and
+sync protocol*.
 
 Translation
 -----------
@@ -176,8 +176,8 @@ page-table read, when any of these holds:
 * ``s`` is not below ``STRTAB_SIZE`` of bank ``w``,
 * the descriptor's ``V`` bit is 0.
 
-A descriptor read that returns SLVERR or DECERR faults the request with
-cause ``DESC_ACCESS``. A secure and a normal request of the same stream use
+A descriptor read that returns SLVERR or DECERR on any beat faults the
+request with cause ``DESC_ACCESS``. A secure and a normal request of the same stream use
 two different descriptors and never share a translation.
 
 Stream descriptor
@@ -295,7 +295,8 @@ Code   Cause        Meaning
 
 The stage of a fault is 1 or 2, or 0 for ``STREAM``, ``DESC_ACCESS`` and the
 bare-mode address check. For a stage-2 fault the record gives the GPA that
-was being translated and whether it was an implicit read.
+was being translated and whether it was an implicit read. For an implicit
+read that GPA is the address of the stage-1 PTE being fetched.
 
 Faulted requests
 ~~~~~~~~~~~~~~~~
@@ -324,7 +325,8 @@ After a sync completes, no request uses a value that was invalidated before
 the sync was written. A translation is cached under the full context (world,
 stage enables, VMID, ASID). A global page (``G`` set in the stage-1 leaf or a
 stage-1 pointer above it) is shared by every ASID of the same world, stage
-enables and VMID, never across VMIDs or worlds.
+enables and VMID, never across VMIDs or worlds. Software must map a global
+page identically in every address space that can see it.
 
 Next-page prefetch
 ~~~~~~~~~~~~~~~~~~
@@ -341,8 +343,8 @@ Ordering and outcomes
 * Requests of one port and direction with the same ID leave downstream in
   arrival order, and their responses return to the client in that order, a
   faulted request's SLVERR included.
-* Requests with different IDs are independent. A hit may leave downstream
-  before an older miss of another ID.
+* Requests with different IDs are independent. A hit does not wait for an
+  older miss of another ID, except where the write data rule below holds it.
 * W beats are accepted in client order and leave downstream in downstream AW
   order.
 * Reads and writes of one port are independent, as in AXI4.
@@ -421,8 +423,11 @@ Code    Command           Clears
 ======  ================  ====================================================
 
 An invalidation may clear more than it names, never less. A write to
-``CMD_OP`` with an unknown opcode, ``INV_ALL`` from the normal bank, or a
-full queue sets ``CMD_STATUS.ERROR`` and queues nothing.
+``CMD_OP`` with an unknown opcode or ``INV_ALL`` from the normal bank sets
+``CMD_STATUS.ERROR`` and queues nothing. So does any other command that finds
+the queue full, except ``INV_WORLD`` and ``INV_ALL``: these go to a flush slot
+of their own beside the queue, which always accepts them, as
+*Shootdown ring and sync protocol* describes.
 
 Fault queue
 ~~~~~~~~~~~

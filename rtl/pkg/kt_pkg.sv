@@ -53,7 +53,7 @@ package kt_pkg;
 
   localparam int CMDQ_DEPTH = 8;
   localparam int NODE_WIDTH = 2;
-  localparam int RING_SEQ_WIDTH = 4;
+  localparam int RING_SEQ_WIDTH = 8;
 
   localparam int DESC_BYTES = 32;
   localparam int DESC_WORDS = DESC_BYTES / 8;
@@ -259,18 +259,23 @@ package kt_pkg;
     logic [SID_WIDTH-1:0] sid;
   } inv_cmd_t;
 
-  // Ring messages
+  // Ring messages, laid out as "Shootdown ring and sync protocol" gives them
   typedef enum logic [1:0] {
-    RING_INV = 2'd0,
-    RING_SYNC = 2'd1,
-    RING_RESET = 2'd2
+    RING_INV = 2'd1,
+    RING_SYNC = 2'd2,
+    RING_RESET = 2'd3
   } ring_type_e;
 
   typedef struct packed {
-    ring_type_e msg_type;
-    logic [NODE_WIDTH-1:0] origin;
+    logic [VPN_WIDTH-1:0] vpn;
+    logic [VMID_WIDTH-1:0] vmid;
+    logic [ASID_WIDTH-1:0] asid;
+    logic [SID_WIDTH-1:0] sid;
+    logic world;
+    cmd_op_e op;
     logic [RING_SEQ_WIDTH-1:0] seq;
-    inv_cmd_t cmd;
+    logic [NODE_WIDTH-1:0] origin;
+    ring_type_e msg_type;
   } ring_msg_t;
 
   localparam int RING_DATA_WIDTH = $bits(ring_msg_t);

@@ -1,0 +1,383 @@
+Shootdown ring and sync protocol
+================================
+
+Four Keene-TLB instances behave as one TLB because all invalidations and syncs
+go around a ring that links them. Each instance is a node of the ring. A node
+passes messages from ``ring_in`` to ``ring_out``, applies the invalidations it
+sees, and holds a sync until its older local work has drained. A standalone
+instance loops ``ring_out`` back to ``ring_in``, so its messages still come
+back to it.
+
+This document gives the protocol as kt_inv must implement it. Two rumur models
+checked it before the RTL was written, and the rules below include the ones
+the models made us decide. The last sections say what the models check and
+list the RTL test cases that come from their counterexamples.
+
+Messages
+--------
+
+A message carries its kind and its origin, which is the ``node_id`` strap of
+the node that first sent it.
+
+=======  =========================================  ==========================================
+Kind     Other fields                               Meaning
+=======  =========================================  ==========================================
+INV      Sequence number, and the command as it     Apply this invalidation
+         left the command queue or the flush slot
+SYNC     Sequence number                            Drain older work, then pass the SYNC on
+RESET    None                                       The origin has just left reset
+=======  =========================================  ==========================================
+
+A message is ``RD`` = 84 bits wide. An INV carries the fields of the command
+registers, and fields that a kind or opcode does not use are zero.
+
+=======  ===============  ====================================================
+Bits     Field            Value
+=======  ===============  ====================================================
+1:0      Kind             1 INV, 2 SYNC, 3 RESET. A node asserts on 0
+3:2      Origin           ``node_id`` of the origin
+11:4     Sequence number  INV and SYNC
+15:12    Opcode           ``CMD_OP`` code 1 to 8 (INV only)
+16       World            0 secure, 1 normal (INV only)
+24:17    Stream ID        For ``INV_STREAM``
+40:25    ASID
+54:41    VMID
+83:55    Page number      ``CMD_ADDR``, a virtual or guest page
+=======  ===============  ====================================================
+
+Each node has an 8-bit sequence counter, which is reset with the node. A new
+INV or SYNC takes the next number when it enters the ring. An INV that is sent
+again keeps its number. A SYNC takes a new number when a RESET of another node
+arrives, as described under `Reset of one node`_.
+
+Links
+-----
+
+Each link is a four-phase handshake with the data held stable while req is
+high. The receiver synchronizes req and the sender synchronizes ack through
+``kt_sync``. The data registers are not reset.
+
+* The sender loads the data register and raises req only when its synchronized
+  ack is low. After a reset it waits until it has sampled ack low, because ack
+  may still be high from a handshake that the reset cut short.
+* The receiver raises ack once it has taken the message and lowers it when it
+  sees req low.
+* A sender that is reset with req high may still have its message taken,
+  because the receiver's synchronizer shows req for two more cycles and the
+  data register keeps its value. The protocol tolerates this copy.
+* After a reset the receiver acknowledges and discards a message whose req it
+  finds high in its first synchronized sample. The reset may have come after
+  ack rose and before the sender saw it, and then the sender still offers a
+  message that was already taken. Taking it again gives a second copy, which
+  breaks the RESET rules below (case 3 under `Cases for the RTL tests`_).
+
+Forwarding buffer
+-----------------
+
+Each node forwards through a buffer of two slots in arrival order, so no
+message passes another.
+
+* An arriving message enters when one slot is free.
+* A local message enters only when both slots are free. Local messages are, in
+  priority order, the node's RESET, messages sent again after a RESET, flush
+  messages and new commands. A flush message or new command also needs a free
+  entry in the origin table (see `Commands at the origin`_).
+* A message that returns to its origin never enters the buffer. The origin
+  takes it at the input, so it can always sink its returns.
+
+A node acts on a message when it takes it from the link, in arrival order. It
+applies an INV at once. It starts the local drain for a SYNC at once, and the
+SYNC then waits at the head of the buffer until that drain is done. It handles
+a RESET at once and forwards it.
+
+The ring cannot fill with injected messages. A local message leaves at least
+one free slot at its node, and forwarding only moves a message between a
+buffer slot and a link register, so one free place always remains. The message
+behind that place can always move, because a SYNC held for its drain moves
+once the drain ends, and drains always end.
+
+Commands at the origin
+----------------------
+
+A command at the head of a bank queue enters the ring when the buffer rule
+allows it, the node is not fenced after a reset, and no RESET, message to send
+again or flush message of the node is waiting. kt_inv applies it locally in
+the cycle it enters, so the origin applies its INV first and starts the drain
+for its SYNC at once. A command that has to wait does not hold kt_inv, and
+ring arrivals keep being applied meanwhile.
+
+The origin keeps its unreturned messages in a table of four entries in send
+order, with enough of each command to send it again. When one of its messages
+returns, the origin looks up the sequence number among the outstanding
+entries.
+
+* An INV whose number is outstanding frees its entry.
+* A SYNC whose number is outstanding is marked returned. Its sync completes
+  once the drain that the SYNC started at the origin is done, and only then is
+  the entry freed. A returned SYNC waiting for the drain therefore keeps its
+  entry for a while.
+* A message whose number is not outstanding is a stale copy and is dropped.
+* A number that is outstanding under the other kind cannot occur, and the RTL
+  asserts so.
+
+A sync enters the ring behind all older commands of its bank and behind the
+flush message of its bank. When it completes, all nodes have applied the INVs
+that the origin sent before it and have drained the work older than those
+INVs. A sync does not wait for invalidations that other instances have not yet
+sent.
+
+Drains
+------
+
+A drain uses the one-bit epoch of the instance. An accepted transaction, walk
+or prefetch counts against the epoch current at its start, until its last
+response beat is accepted, or until its result is installed or dropped. A SYNC
+bumps the epoch once all older commands have applied and waits until the count
+of the older epoch is zero. A SYNC that arrives during a drain waits for that
+drain to end and then bumps again, and SYNCs waiting together share one bump.
+An epoch is therefore not entered again while it still counts older work. An
+address invalidation counts as applied only when the L2 has cleared its set
+(see `Address invalidations in the L2`_).
+
+Reset of one node
+-----------------
+
+While a node is in reset it drives req and ack low and takes nothing, so the
+ring stops at its input. The node loses its buffer, origin table, command
+queues, flush slots, drains, epoch and sequence counter. Its APB requester is
+reset with it, so no software waits for the lost commands.
+
+1. On leaving reset the node puts its RESET into the empty buffer before it
+   takes any message, and discards a waiting message as described under
+   `Links`_. A message that arrives before the RESET has left may be discarded
+   too.
+2. Until one of its RESETs returns, the node is fenced. It sends no message of
+   its own except RESET, and it drops the INVs and SYNCs of its origin that
+   return. Commands and flush messages wait, although a flush still applies
+   locally at once.
+3. If the RESET of another node arrives during the fence, the node forwards it
+   and then sends one more RESET, because the first may have been lost in that
+   node's reset.
+4. A node that takes the RESET of another node sets ``STATUS.RING_RESET``,
+   forwards the RESET, and then sends again, in order and before any new
+   command, the messages of its origin that have not returned. Each such SYNC takes a new sequence number when the RESET is
+   taken, so a copy of it that is still on the ring becomes stale. A SYNC that
+   has returned and waits for its drain is not sent again.
+5. A node that is not fenced drops a returning RESET of its origin, which is an
+   extra copy.
+
+The fence is needed because the counter of the reset node starts again at
+zero. Its old messages are still ahead of its RESET on the ring, and without
+the fence an old SYNC returns with the number of a new one and completes it
+early (cases 1 and 2 under `Cases for the RTL tests`_). The old copies are all
+ahead of the RESET, so they have all arrived once it returns.
+
+A stale copy can match a newer entry of another node only after that node has
+taken 256 numbers while the copy is on the ring. A node takes at most four
+numbers for each RESET it receives, and its new messages wait for returns that
+are behind the copy, so this needs more than 60 resets while one message is on
+the ring. We accept that limit.
+
+World flush slot
+----------------
+
+Each register bank has one flush slot beside its 8-entry command queue, for
+world and all commands. The slot always accepts, also when the queue is full,
+the ring is stopped or the node holds four unreturned messages.
+
+* The command applies locally at once. kt_inv serves the slot before any other
+  source in the cycle after it is written, and the units clear their flop-held
+  entries in the broadcast cycle. A pending L2 set read does not delay it.
+  Secure entries are therefore gone a few cycles after the APB write, well
+  inside the 32 cycles of the specification.
+* The INV for the command waits in the slot. It enters the ring behind the
+  RESET of the node and the messages it sends again, and before any newer
+  command of its bank, and it takes an origin table entry like any INV.
+  Invalidations of the bank still in the queue are retired because the flush
+  covers them, and the syncs of the bank go after the flush message.
+* A flush that arrives while the slot holds an unsent message shares that
+  message. An all command replaces a waiting world command, and a world
+  command adds nothing to a waiting all command.
+
+Address invalidations in the L2
+-------------------------------
+
+An address invalidation clears the micro-TLBs, the PWC and the superpage flops
+in its broadcast cycle, but the L2 must read the set to find the matching
+ways. That read waits for demand lookups until it reaches the age limit, so
+lookups can still find the old entry after the broadcast. Two rules close this
+window.
+
+* From its broadcast until its set read has cleared the set, an address
+  invalidation is open. An L2 lookup of world W that starts while an address
+  invalidation of world W is open is stale from its start. Its answer goes to
+  its requests and nothing is installed from it.
+* An address invalidation counts as applied, for the sync behind it, only once
+  its set read has cleared the set. The requests that met the open window are
+  therefore counted in the older epoch, and the sync waits for them.
+
+Stale marking
+-------------
+
+The broadcast of an invalidation of world W marks stale everything of world W
+that can still install a result (walks, L2 lookups, pending port requests,
+install queue entries, results on the fill bus, and PWC and descriptor fills).
+The models made us decide these details.
+
+* Marking covers what is in flight at the end of the broadcast cycle,
+  including what is loaded in that cycle, and the clear wins over an install
+  into the same flops in that cycle.
+* An L2 lookup takes the stale mark of the request that sent it.
+* A new request never joins a stale pending page and never takes a stale
+  answer in its arrival cycle. It sends its own L2 request instead.
+* A walk started after the broadcast is not stale, even when the lookup that
+  missed was, because it reads the new tables.
+* A stale walk result passes the install queue to its requests but is written
+  nowhere.
+
+Model checking
+--------------
+
+The models are ``kt_ring`` and ``kt_inv_pipe`` in ``dv/model``. ``make model``
+generates, compiles and runs both with rumur (two threads, C compiled with
+``-O2 -mcx16``) and fails on any error, violated property, deadlock or cover
+that is not hit. Each model also has variants that restore a rule as the
+architecture first stated it, and ``make model`` checks that each variant
+still fails on its property. The search is breadth-first, so a counterexample
+is always a shortest one. CI does not run these models.
+
+The ring model has three nodes with two-slot buffers and four-phase links.
+Software issues INVs, SYNCs and world flushes, and any node can be reset in
+mid-traffic, including in the middle of a handshake on either of its links. A
+single page table entry changes once. Each node has a cached bit for the old
+mapping, and nodes 1 and 2 each have one walk slot for a walk that read it.
+These two nodes stand for any two, because the other roles can fall on any
+node. One run checks five scenarios, whose budgets keep the state space small.
+Flushes count as commands.
+
+======================  ========  =======  ======  ==============  =========
+Scenario                Commands  Flushes  Resets  Origins         Walks
+======================  ========  =======  ======  ==============  =========
+Traffic                 3         2        0       any node        2
+One reset               2         0        1       any node        2
+One origin, one reset   4         0        1       node 0          2
+Two resets              1         0        2       any node        2
+One origin, two resets  2         0        2       node 0          none
+======================  ========  =======  ======  ==============  =========
+
+The ring model checks the following properties.
+
+* Once a sync completes that its origin issued after invalidating the changed
+  page, no node has the old mapping cached or a walk that read it in flight.
+* A returning copy retires only the entry of its own command. Each command is
+  therefore retired once, and its other copies are dropped as stale.
+* An unexpected message is an error. This covers a return whose number is
+  outstanding under the other kind and a message into a full buffer.
+* Returned SYNCs lead the origin table.
+* There is no deadlock, and every sync completes once resets stop. A path
+  always ends, because the budgets are finite and a message leaves the ring at
+  its origin. The check requires that a path ends only where all buffers,
+  links, origin tables, fences and flush slots are empty, so each SYNC issued
+  has completed unless the reset of its node lost it.
+
+The pipeline model runs one instance cycle by cycle. One port with two pending
+slots requests page V, and misses of the other ports appear only as demand
+lookups that take the bank. The model has two walk slots with their PWC
+lookups (the stage-1 non-leaf entry and two stage-2 lookups of the guest page G
+that holds the tables of V), a walk-to-L2 install queue of one entry, L2 stages
+3 to 5 with the SRAM read in stage 4, the fill bus to micro-TLB 0, PWC fills,
+and the epoch with its counts. Software changes either the stage-1 leaf of V
+(address invalidation) or the stage-2 leaf of G (guest-address invalidation),
+then issues the invalidation and a sync, after an optional earlier sync. The
+age limit is 3. The model checks the following properties.
+
+* Nothing derived from the old mapping is written into the micro-TLB, the L2
+  or the PWC after the broadcast.
+* Once the sync completes, no table, walk, install, L2 stage, PWC fill or
+  downstream transaction holds the old mapping.
+* An epoch is not entered while it still counts older work.
+* From every reachable state the sync can still complete (rumur liveness).
+
+These are the results of ``make model`` with ``THREADS=2`` on a shared 8-core
+machine.
+
+===========  ==========  ========  =================================
+Model        States      Time      Variants that fail as expected
+===========  ==========  ========  =================================
+kt_ring      6,186,383   64 s      no fence, no discard after reset
+kt_inv_pipe  51,164      42 s      no address window
+===========  ==========  ========  =================================
+
+The whole target, with compilation and the variants, took 3 minutes 30
+seconds.
+
+The models leave out the following.
+
+* The ring model has no fourth node, no command queues or banks (a command is
+  issued when it can enter the ring), no scopes other than this page and other
+  pages, one world, no walks that start after the change, and no Q-Channel.
+  It keeps two origin table entries per node instead of four, and 3-bit
+  sequence numbers, which wrap in the two-reset scenarios without any check
+  failing. At these sizes the ring never holds enough messages to fill, so the
+  reserved buffer slot is never needed and rests on the argument under
+  `Forwarding buffer`_.
+* The pipeline model has no prefetches, descriptor fills, superpage flops,
+  splintered contexts, ASID, VMID or world scopes, second world, ring, or
+  separate AR and AW lookups, and it has one invalidation per run. A request
+  uses the micro-TLB contents of its accept cycle instead of the two-stage hit
+  pipeline.
+
+Cases for the RTL tests
+-----------------------
+
+Each case comes from a counterexample. The ring model of the testbench plays
+the other three instances. Cases 1 to 3 come from the ring model and cases 4
+to 6 from the pipeline model. Cases 5 and 6 show why the rules on the set read
+and on stale pending pages are needed.
+
+1. **Own INV returns after the origin's reset.** Stimulus: the DUT sends an INV
+   (number 0) and is reset while ``ring_out`` req is high, and the ring model
+   takes that INV after the reset. After reset the DUT sends RESET, and
+   software writes a new INV at once. The ring model returns the old INV before
+   the RESET. Expected: the DUT drops the old INV, holds the new INV until its
+   RESET has returned, and frees the entry of the new INV only on its own
+   return.
+2. **Early sync completion after the origin's reset.** Stimulus: ring order
+   DUT, A, B, with A and B played by the ring model. The DUT sends an INV for
+   another page (number 0) and a SYNC (number 1), and A holds the SYNC for a
+   long drain. The DUT is reset and sends RESET, which queues behind the SYNC
+   at A. Software changes a PTE and writes its INV and a sync, which get
+   numbers 0 and 1 again. A then forwards the old SYNC. Expected: the DUT drops
+   the old SYNC, sends the new INV and SYNC only after its RESET has returned,
+   and reports the sync complete only after the new SYNC has returned. Under
+   the rules as first written the DUT completed the sync on the old SYNC while
+   A and B still held the old mapping.
+3. **Receiver reset in mid-handshake.** Stimulus: the DUT is reset, its RESET
+   returns and the DUT raises ``ring_in`` ack. The DUT sends an INV, then is
+   reset again before the ring model has seen that ack, so the ring model keeps
+   offering the old RESET. Expected: after the second reset the DUT
+   acknowledges and discards the offered RESET, stays fenced until its new
+   RESET returns, and drops its old INV when it returns. Without the discard
+   the old RESET ended the fence and the old INV retired a new INV with the
+   same number.
+4. **L2 lookup overtakes the set read.** Stimulus: page V is in the L2 and in
+   micro-TLB 0. Software changes the PTE of V and writes an address
+   invalidation of V and a sync. In the cycle after the broadcast port 0 reads
+   V and misses, and its L2 lookup goes ahead of the set read. Expected: the
+   lookup hits the old L2 entry and the read gets the old translation, but
+   micro-TLB 0 is not refilled, and the sync completes only after the set read
+   and the last beat of that read. A read of V after the sync walks and gets
+   the new address. Under the rules as first written micro-TLB 0 kept the old
+   mapping after the sync.
+5. **Set read held off by other ports.** Stimulus: as in case 4, but with no
+   port 0 traffic and with misses of ports 1 to 3 in the same bank in every
+   cycle for longer than the age limit. Expected: the sync does not complete
+   before the set read has cleared the set of V, and a later miss on V walks.
+   A sync that bumped at the broadcast completed with V still in the L2.
+6. **Request meets a stale pending page.** Stimulus: a read of V from port 0
+   misses and waits for its L2 answer, the address invalidation of V is
+   broadcast, a second read of V with another ID arrives, and software writes
+   a sync. Expected: the second read sends its own L2 request and never gets
+   the answer of the first read, and no read of V goes downstream with the old
+   address after the sync completes. Joining the stale page handed the old
+   address to a request that the sync did not wait for.
