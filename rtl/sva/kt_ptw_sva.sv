@@ -1,0 +1,201 @@
+// Walker properties: table-port handshakes, read and answer accounting, stale installs
+module kt_ptw_sva
+  import kt_pkg::*;
+  import kt_ptw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic ar_valid,
+    input logic ar_ready,
+    input logic [T_ID_WIDTH-1:0] ar_id,
+    input logic [PA_WIDTH-1:0] ar_addr,
+    input logic [7:0] ar_len,
+    input logic [2:0] ar_size,
+    input logic [1:0] ar_burst,
+    input logic [3:0] ar_cache,
+    input logic [2:0] ar_prot,
+    input logic r_valid,
+    input logic r_ready,
+    input logic [T_ID_WIDTH-1:0] r_id,
+    input logic r_last,
+
+    input logic walk_req_valid,
+    input logic walk_req_ready,
+    input walk_req_t walk_req,
+    input logic walk_rsp_valid,
+    input logic walk_rsp_ready,
+    input walk_rsp_t walk_rsp,
+    input logic desc_req_valid,
+    input logic desc_req_ready,
+    input logic desc_rsp_valid,
+    input logic fault_valid,
+    input logic inv_apply,
+    input cmd_op_e inv_op,
+    input logic inv_world,
+    input logic idle,
+
+    input logic [WALK_SLOTS-1:0] slot_valid,
+    input slot_info_t [WALK_SLOTS-1:0] slot_info,
+    input logic s1_install_valid,
+    input logic [WALK_SLOT_WIDTH-1:0] s1_install_slot,
+    input logic s1_install_world,
+    input logic s2_install_valid,
+    input logic [WALK_SLOT_WIDTH-1:0] s2_install_slot,
+    input logic s2_install_world
+);
+
+  localparam int IDS = 1 << T_ID_WIDTH;
+
+  // Outputs held low in reset
+  assert property (@(posedge clk) !rst_n |->
+      !ar_valid && !r_ready && !walk_req_ready && !walk_rsp_valid && !desc_req_ready &&
+      !desc_rsp_valid && !fault_valid)
+  else $error("kt_ptw: valid or ready output high in reset");
+
+  // Table-port read address
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid && !ar_ready |=> ar_valid &&
+      $stable(
+      {ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_cache, ar_prot}
+  ))
+  else $error("kt_ptw: AR payload changed or valid dropped before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid |-> ar_id < T_ID_WIDTH'(WALK_SLOTS) && slot_valid[ar_id[WALK_SLOT_WIDTH-1:0]] &&
+      (ar_len == PTE_LEN) != slot_info[ar_id[WALK_SLOT_WIDTH-1:0]].desc)
+  else $error("kt_ptw: AR with an ID that no live slot owns, or with the wrong length");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid |-> (ar_len == PTE_LEN || ar_len == DESC_LEN) && ar_size == TABLE_SIZE &&
+      ar_burst == BURST_INCR && ar_cache == TABLE_CACHE && ar_prot[0] && !ar_prot[2])
+  else $error("kt_ptw: AR attributes");
+
+  // At most one read per ID, and read data only for an outstanding read. The
+  // checks on our own bookkeeping are immediate ones in the clocked block, so
+  // they see it before this edge's update.
+  logic [IDS-1:0] outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) outstanding <= '0;
+    else begin
+      if (r_valid && r_ready) begin
+        assert (outstanding[r_id])
+        else $error("kt_ptw: read data for an ID with no read outstanding");
+        if (r_last) outstanding[r_id] <= 1'b0;
+      end
+      if (ar_valid && ar_ready) begin
+        assert (!outstanding[ar_id])
+        else $error("kt_ptw: second read outstanding on one ID");
+        outstanding[ar_id] <= 1'b1;
+      end
+    end
+  end
+
+  // Walk answer held stable; only stale may rise while the L2 is not ready
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_rsp_valid && !walk_rsp_ready |=> walk_rsp_valid &&
+      $stable(
+      {walk_rsp.port_mask, walk_rsp.tags, walk_rsp.entry, walk_rsp.fault}
+  ) && (walk_rsp.stale || !$past(
+      walk_rsp.stale
+  )))
+  else $error("kt_ptw: walk answer changed before ready");
+
+  // Exactly one answer per accepted requester
+  logic [NUM_PORTS-1:0][PEND_TAGS-1:0] owed;
+  logic [NUM_PORTS-1:0][PEND_TAGS-1:0] owed_next;
+  logic answer_unowed;
+  logic request_owed;
+
+  always_comb begin
+    owed_next = owed;
+    answer_unowed = 1'b0;
+    request_owed = 1'b0;
+    if (walk_rsp_valid && walk_rsp_ready) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (walk_rsp.port_mask[port]) begin
+          if (!owed[port][walk_rsp.tags[port]]) answer_unowed = 1'b1;
+          owed_next[port][walk_rsp.tags[port]] = 1'b0;
+        end
+      end
+    end
+    if (walk_req_valid && walk_req_ready) begin
+      if (owed_next[walk_req.port][walk_req.req.tag]) request_owed = 1'b1;
+      owed_next[walk_req.port][walk_req.req.tag] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) owed <= '0;
+    else begin
+      owed <= owed_next;
+      if (walk_rsp_valid && walk_rsp_ready) begin
+        assert (walk_rsp.port_mask != '0 && !answer_unowed)
+        else $error("kt_ptw: walk answer for a requester that is not waiting");
+      end
+      assert (!request_owed)
+      else $error("kt_ptw: request accepted for a port and tag still waiting");
+    end
+  end
+
+  // Descriptor answers
+  logic [1:0] desc_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) desc_owed <= '0;
+    else begin
+      desc_owed <= desc_owed + 2'(desc_req_valid && desc_req_ready) - 2'(desc_rsp_valid);
+      if (desc_rsp_valid) begin
+        assert (desc_owed != '0)
+        else $error("kt_ptw: descriptor answer with no fetch");
+      end
+    end
+  end
+
+  // No install of a stale walk's result. Our own record of staleness starts
+  // in the first cycle a slot is live, as the walker's does.
+  logic [WALK_SLOTS-1:0] slot_was_valid;
+  logic [WALK_SLOTS-1:0] stale_seen;
+
+  logic s1_install_live;
+  logic s2_install_live;
+
+  assign s1_install_live = s1_install_valid && !inv_covers_world(
+      inv_apply, inv_op, inv_world, s1_install_world
+  );
+  assign s2_install_live = s2_install_valid && !inv_covers_world(
+      inv_apply, inv_op, inv_world, s2_install_world
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_was_valid <= '0;
+      stale_seen <= '0;
+    end else begin
+      slot_was_valid <= slot_valid;
+      for (int slot = 0; slot < WALK_SLOTS; slot++) begin
+        if (slot_valid[slot] && !slot_was_valid[slot]) stale_seen[slot] <= 1'b0;
+        if (slot_valid[slot] && inv_covers_world(
+                inv_apply, inv_op, inv_world, slot_info[slot].ctx.world
+            )) begin
+          stale_seen[slot] <= 1'b1;
+        end
+      end
+      if (s1_install_live) begin
+        assert (slot_valid[s1_install_slot] &&
+                (!stale_seen[s1_install_slot] || !slot_was_valid[s1_install_slot]))
+        else $error("kt_ptw: stage-1 pointer install from a stale walk");
+      end
+      if (s2_install_live) begin
+        assert (slot_valid[s2_install_slot] &&
+                (!stale_seen[s2_install_slot] || !slot_was_valid[s2_install_slot]))
+        else $error("kt_ptw: stage-2 leaf install from a stale walk");
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> slot_valid == '0)
+  else $error("kt_ptw: idle with a walk in flight");
+
+endmodule
