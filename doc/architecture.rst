@@ -142,6 +142,11 @@ speculative: if it faults with no demand request attached, the fault is
 returned to the L2 (so the prefetch's tag gets its answer) but nothing is
 recorded.
 
+Descriptor fetches run as a walk type in a slot, one at a time, as a single
+four-beat read. While a walk answer waits for the L2 to take it, its stale
+flag can still rise if an invalidation of its world applies, so checkers of
+that handshake allow ``stale`` to go from 0 to 1 and hold every other field.
+
 Invalidation and consistency
 ----------------------------
 

@@ -10,6 +10,7 @@ rtl/if/kt_cfg_if.sv
 rtl/if/kt_ctx_if.sv
 rtl/if/kt_desc_if.sv
 rtl/if/kt_fault_if.sv
+rtl/if/kt_fq_if.sv
 rtl/if/kt_inv_if.sv
 rtl/if/kt_l2_req_if.sv
 rtl/if/kt_pwc_if.sv
@@ -20,6 +21,12 @@ rtl/lib/kt_sync.sv
 rtl/lib/kt_clock_gate.sv
 rtl/lib/kt_fifo.sv
 
+rtl/utlb/kt_utlb_entries.sv
+rtl/utlb/kt_utlb_queue.sv
+rtl/utlb/kt_utlb_pipe.sv
+rtl/utlb/kt_utlb_pages.sv
+rtl/utlb/kt_utlb_wbuf.sv
+rtl/utlb/kt_utlb_resp.sv
 rtl/utlb/kt_utlb.sv
 
 rtl/l2tlb/kt_l2tlb_arb.sv
@@ -30,10 +37,13 @@ rtl/l2tlb/kt_l2tlb_meta.sv
 rtl/l2tlb/kt_l2tlb.sv
 
 rtl/ptw/kt_pwc.sv
+rtl/ptw/kt_ptw_pipe.sv
 rtl/ptw/kt_ptw.sv
 
 rtl/ctx/kt_ctx.sv
 
 rtl/regs/kt_regs.sv
+
+rtl/fault/kt_fault.sv
 
 rtl/top/kt_top.sv

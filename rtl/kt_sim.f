@@ -7,3 +7,11 @@ rtl/sva/kt_ctx_sva.sv
 rtl/sva/kt_ctx_bind.sv
 rtl/sva/kt_regs_sva.sv
 rtl/sva/kt_regs_bind.sv
+rtl/sva/kt_fault_sva.sv
+rtl/sva/kt_fault_bind.sv
+rtl/sva/kt_l2tlb_sva.sv
+rtl/sva/kt_l2tlb_bind.sv
+rtl/sva/kt_ptw_sva.sv
+rtl/sva/kt_ptw_bind.sv
+rtl/sva/kt_utlb_sva.sv
+rtl/sva/kt_utlb_bind.sv

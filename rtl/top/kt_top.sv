@@ -432,13 +432,16 @@ module kt_top
   kt_inv_if inv_l2 ();
   kt_inv_if inv_ptw ();
   kt_inv_if inv_ctx ();
-  kt_fault_if fault_port[NUM_PORTS] ();
-  kt_fault_if fault_walk ();
+  kt_fq_if fq ();
+
+  // Fault record sources: the four ports, then the walker
+  kt_fault_if fault_source[NUM_PORTS+1] ();
 
   logic [NUM_PORTS-1:0] port_idle;
   logic l2_idle;
   logic ptw_idle;
   logic ctx_idle;
+  logic fault_idle;
 
   // s0 to client[0]
   assign client[0].aw_id = s0_awid;
@@ -785,22 +788,24 @@ module kt_top
   assign table_port.r_valid = t_rvalid;
   assign t_rready = table_port.r_ready;
 
-  // Fault writer not built yet: write channels idle
-  assign t_awid = '0;
-  assign t_awaddr = '0;
-  assign t_awlen = '0;
-  assign t_awsize = '0;
-  assign t_awburst = '0;
-  assign t_awcache = '0;
-  assign t_awprot = '0;
-  assign t_awvalid = 1'b0;
-  assign t_wdata = '0;
-  assign t_wstrb = '0;
-  assign t_wlast = 1'b0;
-  assign t_wvalid = 1'b0;
-  assign t_bready = 1'b0;
-  assign irq_secure = 1'b0;
-  assign irq_normal = 1'b0;
+  assign t_awid = table_port.aw_id;
+  assign t_awaddr = table_port.aw_addr;
+  assign t_awlen = table_port.aw_len;
+  assign t_awsize = table_port.aw_size;
+  assign t_awburst = table_port.aw_burst;
+  assign t_awcache = table_port.aw_cache;
+  assign t_awprot = table_port.aw_prot;
+  assign t_awvalid = table_port.aw_valid;
+  assign table_port.aw_ready = t_awready;
+  assign t_wdata = table_port.w_data;
+  assign t_wstrb = table_port.w_strb;
+  assign t_wlast = table_port.w_last;
+  assign t_wvalid = table_port.w_valid;
+  assign table_port.w_ready = t_wready;
+  assign table_port.b_id = t_bid;
+  assign table_port.b_resp = t_bresp;
+  assign table_port.b_valid = t_bvalid;
+  assign t_bready = table_port.b_ready;
 
   // APB
   assign apb.psel = apb_psel;
@@ -843,7 +848,8 @@ module kt_top
       .clk(clk),
       .rst_n(rst_n),
       .apb(apb),
-      .cfg(cfg)
+      .cfg(cfg),
+      .fq(fq)
   );
 
   // Client ports
@@ -859,7 +865,7 @@ module kt_top
         .l2(l2_req[port]),
         .cfg(cfg),
         .inv(inv_port[port]),
-        .fault(fault_port[port]),
+        .fault(fault_source[port]),
         .idle(port_idle[port])
     );
   end
@@ -893,7 +899,20 @@ module kt_top
       .desc(desc),
       .table_port(table_port),
       .inv(inv_ptw),
-      .fault(fault_walk),
+      .fault(fault_source[NUM_PORTS]),
       .idle(ptw_idle)
+  );
+
+  // Fault queues
+  kt_fault u_fault (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sources(fault_source),
+      .cfg(cfg),
+      .fq(fq),
+      .table_port(table_port),
+      .irq_secure(irq_secure),
+      .irq_normal(irq_normal),
+      .idle(fault_idle)
   );
 endmodule

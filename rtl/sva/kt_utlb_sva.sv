@@ -1,0 +1,296 @@
+// Bound checker for kt_utlb
+module kt_utlb_sva
+  import kt_pkg::*;
+  import kt_utlb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Client side
+    input logic c_ar_valid,
+    input logic c_ar_ready,
+    input addr_req_t c_ar,
+    input logic c_aw_valid,
+    input logic c_aw_ready,
+    input addr_req_t c_aw,
+    input logic c_w_valid,
+    input logic c_w_ready,
+    input logic [DATA_WIDTH-1:0] c_w_data,
+    input logic c_w_last,
+    input logic c_r_valid,
+    input logic c_r_ready,
+    input logic [ID_WIDTH-1:0] c_r_id,
+    input logic [DATA_WIDTH-1:0] c_r_data,
+    input logic [1:0] c_r_resp,
+    input logic c_r_last,
+    input logic c_b_valid,
+    input logic c_b_ready,
+    input logic [ID_WIDTH-1:0] c_b_id,
+    input logic [1:0] c_b_resp,
+
+    // Downstream side
+    input logic d_ar_valid,
+    input logic d_ar_ready,
+    input addr_req_t d_ar,
+    input logic d_aw_valid,
+    input logic d_aw_ready,
+    input addr_req_t d_aw,
+    input logic d_w_valid,
+    input logic d_w_ready,
+    input logic [DATA_WIDTH-1:0] d_w_data,
+    input logic d_w_last,
+    input logic d_r_valid,
+    input logic d_r_ready,
+    input logic [ID_WIDTH-1:0] d_r_id,
+    input logic [DATA_WIDTH-1:0] d_r_data,
+    input logic d_r_last,
+    input logic d_b_valid,
+    input logic d_b_ready,
+    input logic [ID_WIDTH-1:0] d_b_id,
+
+    // Unit interfaces
+    input logic l2_req_valid,
+    input logic l2_req_ready,
+    input l2_req_t l2_req,
+    input logic l2_fill_valid,
+    input logic [PEND_TAG_WIDTH-1:0] l2_fill_tag,
+    input logic miss_valid,
+    input logic miss_ready,
+    input logic [SID_WIDTH-1:0] miss_sid,
+    input logic miss_world,
+    input logic fault_valid,
+    input logic inv_epoch,
+    input logic [1:0] inv_pending,
+    input logic idle,
+
+    // Entry array
+    input logic [UTLB_ENTRIES-1:0] entry_valid,
+    input entry_t entries[UTLB_ENTRIES],
+
+    // Slots
+    input logic [PEND_TAGS-1:0] slot_valid,
+    input logic [PEND_TAGS-1:0] slot_requested,
+
+    // Issue decisions of both directions
+    input logic ar_queue_issue,
+    input logic [QUEUE_DEPTH-1:0] ar_issue_select,
+    input logic [QUEUE_DEPTH-1:0] ar_blocked,
+    input logic ar_direct,
+    input logic [NUM_IDS-1:0] ar_id_busy,
+    input logic [ID_WIDTH-1:0] ar_s1_id,
+    input logic ar_push,
+    input logic [QUEUE_INDEX_WIDTH:0] ar_free,
+    input logic aw_queue_issue,
+    input logic [QUEUE_DEPTH-1:0] aw_issue_select,
+    input logic [QUEUE_DEPTH-1:0] aw_blocked,
+    input logic aw_direct,
+    input logic [NUM_IDS-1:0] aw_id_busy,
+    input logic [ID_WIDTH-1:0] aw_s1_id,
+    input logic aw_push,
+    input logic [QUEUE_INDEX_WIDTH:0] aw_free,
+    input logic [NUM_IDS-1:0] ar_id_quiet,
+    input logic [NUM_IDS-1:0] aw_id_quiet,
+    input logic r_error_start,
+    input logic [ID_WIDTH-1:0] r_error_id,
+    input logic b_error_take,
+    input logic [ID_WIDTH-1:0] b_error_id,
+
+    // W buffer
+    input logic [BEAT_POS_WIDTH-1:0] w_write_pos,
+    input logic [BEAT_POS_WIDTH-1:0] w_head,
+    input logic w_consume,
+    input logic [BEAT_POS_WIDTH-1:0] w_read_pos
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Failures are counted so that a testbench can report them per test
+  int unsigned failures;
+
+  function automatic void failed(string name);
+    failures++;
+    $error("kt_utlb_sva: %s failed", name);
+  endfunction
+
+  // Handshake stability, client inputs
+  a_client_ar_stable :
+  assert property (c_ar_valid && !c_ar_ready |=> c_ar_valid && $stable(c_ar))
+  else failed("a_client_ar_stable");
+  a_client_aw_stable :
+  assert property (c_aw_valid && !c_aw_ready |=> c_aw_valid && $stable(c_aw))
+  else failed("a_client_aw_stable");
+  a_client_w_stable :
+  assert property (c_w_valid && !c_w_ready |=> c_w_valid && $stable(c_w_data) && $stable(c_w_last))
+  else failed("a_client_w_stable");
+
+  // Handshake stability, client outputs
+  a_client_r_stable :
+  assert property (c_r_valid && !c_r_ready |=> c_r_valid && $stable(
+      {c_r_id, c_r_data, c_r_resp, c_r_last}
+  ))
+  else failed("a_client_r_stable");
+  a_client_b_stable :
+  assert property (c_b_valid && !c_b_ready |=> c_b_valid && $stable({c_b_id, c_b_resp}))
+  else failed("a_client_b_stable");
+
+  // Handshake stability, downstream outputs
+  a_down_ar_stable :
+  assert property (d_ar_valid && !d_ar_ready |=> d_ar_valid && $stable(d_ar))
+  else failed("a_down_ar_stable");
+  a_down_aw_stable :
+  assert property (d_aw_valid && !d_aw_ready |=> d_aw_valid && $stable(d_aw))
+  else failed("a_down_aw_stable");
+  a_down_w_stable :
+  assert property (d_w_valid && !d_w_ready |=> d_w_valid && $stable(d_w_data) && $stable(d_w_last))
+  else failed("a_down_w_stable");
+
+  // Handshake stability, downstream inputs
+  a_down_r_stable :
+  assert property (d_r_valid && !d_r_ready |=> d_r_valid && $stable({d_r_id, d_r_data, d_r_last}))
+  else failed("a_down_r_stable");
+  a_down_b_stable :
+  assert property (d_b_valid && !d_b_ready |=> d_b_valid && $stable(d_b_id))
+  else failed("a_down_b_stable");
+
+  // Unit interfaces
+  a_l2_req_stable :
+  assert property (l2_req_valid && !l2_req_ready |=> l2_req_valid && $stable(l2_req))
+  else failed("a_l2_req_stable");
+  a_miss_stable :
+  assert property (miss_valid && !miss_ready |=> miss_valid && $stable({miss_sid, miss_world}))
+  else failed("a_miss_stable");
+
+  // Every VALID and READY output is low in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !(c_ar_ready || c_aw_ready ||
+      c_w_ready || c_r_valid || c_b_valid || d_ar_valid || d_aw_valid || d_w_valid ||
+      d_r_ready || d_b_ready || l2_req_valid || miss_valid || fault_valid))
+  else failed("a_reset_quiet");
+
+  // An idle port drives nothing
+  a_idle_quiet :
+  assert property (idle |-> !(d_ar_valid || d_aw_valid || d_w_valid || c_r_valid || c_b_valid ||
+      l2_req_valid || miss_valid || fault_valid) && inv_pending == 2'b00)
+  else failed("a_idle_quiet");
+
+  // Pending slots: one fill per requested slot, a tag never reused before its fill
+  a_fill_for_request :
+  assert property (l2_fill_valid |-> slot_valid[l2_fill_tag] && slot_requested[l2_fill_tag])
+  else failed("a_fill_for_request");
+  a_request_for_slot :
+  assert property (l2_req_valid |-> slot_valid[l2_req.tag])
+  else failed("a_request_for_slot");
+
+  // Queues take a request only with room
+  a_ar_push_room :
+  assert property (ar_push |-> ar_free != '0)
+  else failed("a_ar_push_room");
+  a_aw_push_room :
+  assert property (aw_push |-> aw_free != '0)
+  else failed("a_aw_push_room");
+
+  // Per-ID order: nothing issues past an older request of its ID
+  a_ar_queue_order :
+  assert property (ar_queue_issue |-> (ar_issue_select & ar_blocked) == '0)
+  else failed("a_ar_queue_order");
+  a_aw_queue_order :
+  assert property (aw_queue_issue |-> (aw_issue_select & aw_blocked) == '0)
+  else failed("a_aw_queue_order");
+  a_ar_direct_order :
+  assert property (ar_direct |-> !ar_id_busy[ar_s1_id])
+  else failed("a_ar_direct_order");
+  a_aw_direct_order :
+  assert property (aw_direct |-> !aw_id_busy[aw_s1_id])
+  else failed("a_aw_direct_order");
+  a_ar_queue_onehot :
+  assert property ($onehot0(ar_issue_select))
+  else failed("a_ar_queue_onehot");
+  a_aw_queue_onehot :
+  assert property ($onehot0(aw_issue_select))
+  else failed("a_aw_queue_onehot");
+
+  // An error response waits until its ID has nothing older outstanding downstream
+  a_read_error_quiet :
+  assert property (r_error_start |-> ar_id_quiet[r_error_id])
+  else failed("a_read_error_quiet");
+  a_write_error_quiet :
+  assert property (b_error_take |-> aw_id_quiet[b_error_id])
+  else failed("a_write_error_quiet");
+
+  // W buffer window and reads of received beats only
+  a_wbuf_window :
+  assert property ((w_write_pos - w_head) <= BEAT_POS_WIDTH'(WBUF_BEATS))
+  else failed("a_wbuf_window");
+  a_wbuf_received :
+  assert property (w_consume |-> (w_read_pos - w_head) < (w_write_pos - w_head))
+  else failed("a_wbuf_received");
+
+  // No two valid entries can answer one lookup
+  function automatic logic entries_overlap(logic [UTLB_ENTRIES-1:0] valid,
+                                           entry_t table_entries[UTLB_ENTRIES]);
+    entries_overlap = 1'b0;
+    for (int i = 0; i < UTLB_ENTRIES; i++) begin
+      for (int j = i + 1; j < UTLB_ENTRIES; j++) begin
+        if (valid[i] && valid[j] && ctx_overlap(
+                table_entries[i].ctx,
+                table_entries[i].is_global,
+                table_entries[j].ctx,
+                table_entries[j].is_global
+            ) && (((table_entries[i].vpn ^ table_entries[j].vpn) & page_mask(
+                table_entries[i].size
+            ) & page_mask(
+                table_entries[j].size
+            )) == '0)) begin
+          entries_overlap = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  a_no_overlap :
+  assert property (!entries_overlap(entry_valid, entries))
+  else failed("a_no_overlap");
+
+  // kt_inv moves the epoch only onto an epoch with nothing outstanding
+  a_epoch_to_one :
+  assert property ($rose(inv_epoch) |-> !$past(inv_pending[1]))
+  else failed("a_epoch_to_one");
+  a_epoch_to_zero :
+  assert property ($fell(inv_epoch) |-> !$past(inv_pending[0]))
+  else failed("a_epoch_to_zero");
+
+  // Queue bookkeeping of a simulation-only model
+  /* verilator lint_off BLKSEQ */
+
+  // Client-side AXI rule the port relies on: WLAST sits where the AW length says. The port
+  // counts beats from AW, so a misplaced WLAST is reported here. W may run ahead of AW.
+  int aw_beats_q[$];
+  bit w_last_q[$];
+  int beat_in_write;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_beats_q.delete();
+      w_last_q.delete();
+      beat_in_write = 0;
+    end else begin
+      if (c_aw_valid && c_aw_ready) aw_beats_q.push_back(int'(c_aw.len) + 1);
+      if (c_w_valid && c_w_ready) w_last_q.push_back(c_w_last);
+      while (aw_beats_q.size() > 0 && w_last_q.size() > 0) begin
+        bit last;
+        last = w_last_q.pop_front();
+        beat_in_write++;
+        a_client_wlast :
+        assert (last == (beat_in_write == aw_beats_q[0]))
+        else failed("a_client_wlast");
+        if (beat_in_write == aw_beats_q[0]) begin
+          void'(aw_beats_q.pop_front());
+          beat_in_write = 0;
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+endmodule
