@@ -1,0 +1,113 @@
+#!/usr/bin/env bash
+# Applies each mutant of the table to its own copy and runs its catching test there
+set -euo pipefail
+
+table=dv/mutants/mutants.tsv
+waivers=dv/mutants/waivers.txt
+out=build/mutants
+parallel=${MUTANT_PARALLEL:-2}
+jobs=${JOBS:-$(nproc)}
+jobs=$(((jobs + parallel - 1) / parallel))
+
+# A copy of the sources, without builds or history
+copy() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  tar --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
+}
+
+# Runs one test in a copy and prints fail, build, timeout, pass or missing.
+# A test named without a seed runs every seed of the list, and one failing seed is enough.
+run_test() {
+  local dir=$1 test=$2 file states
+  make -C "$dir" test TESTS="$test" JOBS="$jobs" > "$dir/test.log" 2>&1 || true
+  states=$(cat "$dir/build/test/runs/$test.status" "$dir/build/test/runs/$test":*.status 2> /dev/null || true)
+  for state in fail build timeout pass; do
+    if grep -qx "$state" <<< "$states"; then
+      echo "$state"
+      return
+    fi
+  done
+  echo missing
+}
+
+# One row, run in the background by the loop below
+if [[ ${1:-} == --row ]]; then
+  IFS=$'\t' read -r id file line old new test <<< "$2"
+  dir=$out/$id
+  copy "$dir"
+
+  # The line is found by its text if edits have moved it
+  target=$(awk -v want="$old" -v line="$line" '
+    { text = $0; sub(/^[ \t]+/, "", text) }
+    text == want { hits[++count] = NR; if (NR == line) exact = NR }
+    END { if (exact) print exact; else if (count == 1) print hits[1]; else print 0 }' "$dir/$file")
+  baseline=$(cat "$out/base/$test.baseline")
+  if [[ $target == 0 ]]; then
+    verdict="line gone"
+  elif [[ $baseline != pass ]]; then
+    verdict="not run, $test gives $baseline without the mutant"
+  else
+    MUTANT_NEW=$new awk -v target="$target" '
+      NR == target { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["MUTANT_NEW"] }
+      { print }' "$dir/$file" > "$dir/$file.mutant"
+    mv "$dir/$file.mutant" "$dir/$file"
+    case $(run_test "$dir" "$test") in
+      fail) verdict=killed ;;
+      pass) verdict=survived ;;
+      timeout) verdict="wall-clock time-out, not a kill" ;;
+      build) verdict="build error, not a kill" ;;
+      *) verdict="no result, not a kill" ;;
+    esac
+  fi
+  if [[ $verdict == survived ]] && grep -q "^$id " "$waivers" 2> /dev/null; then
+    verdict="waived, $(grep "^$id " "$waivers" | cut -d ' ' -f 2-)"
+  fi
+  printf '%s\t%s:%s\t%s\t%s\n' "$id" "$file" "$target" "$test" "$verdict" | tee "$dir.verdict"
+  exit 0
+fi
+
+[[ -f $table ]] || { echo "MUTANT $table is missing"; exit 1; }
+rows=$(awk -F '\t' '$1 ~ /^m[0-9]+$/' "$table")
+
+# The CI share is the rows of the units listed in ci_units.txt
+if [[ ${1:-} == --ci ]]; then
+  units=$(grep -v '^[[:space:]]*#' dv/mutants/ci_units.txt 2> /dev/null | tr -s ' \n' ' ' || true)
+  if [[ -z ${units// /} ]]; then
+    echo "MUTANT no unit is listed in dv/mutants/ci_units.txt, so no mutant runs in CI"
+    exit 0
+  fi
+  rows=$(awk -F '\t' -v units=" $units " \
+    '{ split($2, part, "/"); if (index(units, " " part[2] " ")) print }' <<< "$rows")
+fi
+if [[ -z $rows ]]; then
+  echo "MUTANT no row of $table was selected"
+  exit 1
+fi
+if (($(cat "$waivers" 2> /dev/null | grep -c '^m[0-9]' || true) > 2)); then
+  echo "MUTANT $waivers waives more than two mutants"
+  exit 1
+fi
+
+# Every catching test must pass on the unmutated copy first
+rm -rf "$out"
+copy "$out/base"
+for test in $(cut -f 6 <<< "$rows" | sort -u); do
+  run_test "$out/base" "$test" > "$out/base/$test.baseline"
+  echo "MUTANT baseline $test: $(cat "$out/base/$test.baseline")"
+done
+
+xargs -d '\n' -P "$parallel" -n 1 bash "$0" --row <<< "$rows" > /dev/null
+cat "$out"/m*.verdict > "$out/report.txt" 2> /dev/null || true
+sort "$out/report.txt"
+if (($(wc -l < "$out/report.txt") != $(wc -l <<< "$rows"))); then
+  echo "MUTANT some rows gave no verdict"
+  exit 1
+fi
+
+killed=$(awk -F '\t' '$4 == "killed"' "$out/report.txt" | wc -l)
+survived=$(awk -F '\t' '$4 == "survived"' "$out/report.txt" | wc -l)
+waived=$(awk -F '\t' '$4 ~ /^waived/' "$out/report.txt" | wc -l)
+other=$(awk -F '\t' '$4 != "killed" && $4 != "survived" && $4 !~ /^waived/' "$out/report.txt" | wc -l)
+echo "MUTANT $killed killed, $survived survived, $waived waived, $other neither killed nor survived"
+((survived == 0 && other == 0))
