@@ -43,11 +43,13 @@ TB_STAMPS := $(BUILD_UNITS:%=build/test/unit/%/built) $(if $(BUILD_TOP),build/te
 .PHONY: ci lint lint-files lint-verilator lint-slang lint-format elab test test-build \
   format model synth mutants mutants-ci FORCE
 
-# Every stage runs even when an earlier one fails, so the test summary is always seen
+# Every stage runs even when an earlier one fails, and the tests run last so that
+# their summary is the closing line
 ci:
 	@status=0; \
 	$(MAKE) lint || status=1; \
 	$(MAKE) elab || status=1; \
+	$(MAKE) mutants-ci || status=1; \
 	$(MAKE) test || status=1; \
 	exit $$status
 

@@ -15,6 +15,13 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE =
 
+# The superpage array, the L2 metadata and the micro-TLB entry and write-data
+# arrays are flops by design, because they are searched in parallel or flash
+# cleared. We raise the memory limit above the largest of them (6,400 bits in
+# the superpage array) so that Yosys maps them to flops rather than stopping.
+# The only RAMs are the way macros instantiated through kt_ram_sp.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 # L2 way arrays
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib

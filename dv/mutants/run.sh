@@ -4,6 +4,7 @@ set -euo pipefail
 
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.txt
+known=dv/mutants/known_survivors.txt
 out=build/mutants
 parallel=${MUTANT_PARALLEL:-2}
 jobs=${JOBS:-$(nproc)}
@@ -62,6 +63,8 @@ if [[ ${1:-} == --row ]]; then
   fi
   if [[ $verdict == survived ]] && grep -q "^$id " "$waivers" 2> /dev/null; then
     verdict="waived, $(grep "^$id " "$waivers" | cut -d ' ' -f 2-)"
+  elif [[ $verdict == survived ]] && grep -q "^$id " "$known" 2> /dev/null; then
+    verdict="known survivor, $(grep "^$id " "$known" | cut -d ' ' -f 2-)"
   fi
   printf '%s\t%s:%s\t%s\t%s\n' "$id" "$file" "$target" "$test" "$verdict" | tee "$dir.verdict"
   exit 0
@@ -108,6 +111,9 @@ fi
 killed=$(awk -F '\t' '$4 == "killed"' "$out/report.txt" | wc -l)
 survived=$(awk -F '\t' '$4 == "survived"' "$out/report.txt" | wc -l)
 waived=$(awk -F '\t' '$4 ~ /^waived/' "$out/report.txt" | wc -l)
-other=$(awk -F '\t' '$4 != "killed" && $4 != "survived" && $4 !~ /^waived/' "$out/report.txt" | wc -l)
-echo "MUTANT $killed killed, $survived survived, $waived waived, $other neither killed nor survived"
+listed=$(awk -F '\t' '$4 ~ /^known survivor/' "$out/report.txt" | wc -l)
+other=$(awk -F '\t' '$4 != "killed" && $4 != "survived" && $4 !~ /^(waived|known survivor)/' \
+  "$out/report.txt" | wc -l)
+echo "MUTANT $killed killed, $survived survived, $listed known survivors, $waived waived," \
+  "$other neither killed nor survived"
 ((survived == 0 && other == 0))

@@ -2,7 +2,7 @@
 interface kt_axi_if #(
     parameter int ADDR_WIDTH = 41,
     parameter int DATA_WIDTH = 128,
-    parameter int ID_WIDTH = 4,
+    parameter int ID_WIDTH   = 4,
     parameter int USER_WIDTH = 8
 );
   localparam int STRB_WIDTH = DATA_WIDTH / 8;

@@ -1,8 +1,8 @@
 // Integrated clock gate wrapper; the behavioural latch maps to the library ICG
 module kt_clock_gate (
-    input logic clk,
-    input logic enable,
-    input logic test_enable,
+    input  logic clk,
+    input  logic enable,
+    input  logic test_enable,
     output logic gated_clk
 );
   logic enable_latched;

@@ -261,8 +261,8 @@ package kt_pkg;
 
   // Ring messages, laid out as "Shootdown ring and sync protocol" gives them
   typedef enum logic [1:0] {
-    RING_INV = 2'd1,
-    RING_SYNC = 2'd2,
+    RING_INV   = 2'd1,
+    RING_SYNC  = 2'd2,
     RING_RESET = 2'd3
   } ring_type_e;
 
@@ -315,8 +315,8 @@ package kt_pkg;
     endcase
   endfunction
 
-  function automatic logic page_match(logic [VPN_WIDTH-1:0] entry_vpn,
-                                      logic [VPN_WIDTH-1:0] vpn, page_size_e size);
+  function automatic logic page_match(logic [VPN_WIDTH-1:0] entry_vpn, logic [VPN_WIDTH-1:0] vpn,
+                                      page_size_e size);
     page_match = ((entry_vpn ^ vpn) & page_mask(size)) == '0;
   endfunction
 

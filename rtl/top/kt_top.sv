@@ -394,7 +394,7 @@ module kt_top
     output logic irq_normal,
 
     // Q-Channel
-    input logic qreqn,
+    input  logic qreqn,
     output logic qacceptn,
     output logic qdeny,
     output logic qactive
@@ -404,21 +404,21 @@ module kt_top
   kt_axi_if #(
       .ADDR_WIDTH(VA_WIDTH),
       .DATA_WIDTH(DATA_WIDTH),
-      .ID_WIDTH(ID_WIDTH),
+      .ID_WIDTH  (ID_WIDTH),
       .USER_WIDTH(USER_WIDTH)
   ) client[NUM_PORTS] ();
 
   kt_axi_if #(
       .ADDR_WIDTH(PA_WIDTH),
       .DATA_WIDTH(DATA_WIDTH),
-      .ID_WIDTH(ID_WIDTH),
+      .ID_WIDTH  (ID_WIDTH),
       .USER_WIDTH(USER_WIDTH)
   ) down[NUM_PORTS] ();
 
   kt_axi_if #(
       .ADDR_WIDTH(PA_WIDTH),
       .DATA_WIDTH(T_DATA_WIDTH),
-      .ID_WIDTH(T_ID_WIDTH),
+      .ID_WIDTH  (T_ID_WIDTH),
       .USER_WIDTH(1)
   ) table_port ();
 
@@ -822,7 +822,7 @@ module kt_top
   // Invalidation unit not built yet: no commands, epoch 0, ring held at rest
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_inv_port_idle
     assign inv_port[port].apply = 1'b0;
-    assign inv_port[port].cmd = '0;
+    assign inv_port[port].cmd   = '0;
     assign inv_port[port].epoch = 1'b0;
   end
   assign inv_l2.apply = 1'b0;
@@ -872,23 +872,23 @@ module kt_top
 
   // Descriptor cache
   kt_ctx u_ctx (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
       .ports(ctx),
-      .desc(desc),
-      .cfg(cfg),
-      .inv(inv_ctx),
-      .idle(ctx_idle)
+      .desc (desc),
+      .cfg  (cfg),
+      .inv  (inv_ctx),
+      .idle (ctx_idle)
   );
 
   // L2 TLB
   kt_l2tlb u_l2tlb (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
       .ports(l2_req),
-      .walk(walk),
-      .inv(inv_l2),
-      .idle(l2_idle)
+      .walk (walk),
+      .inv  (inv_l2),
+      .idle (l2_idle)
   );
 
   // Walker and walk caches

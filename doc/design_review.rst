@@ -1,0 +1,180 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported the faults they could
+show. A second reading of the plan added DR-17 to DR-21. The table keeps each
+failing case, its severity, the fix now in the design and the test or run
+that covers it. "Not covered yet" means that the part is not built in this
+release, and the case is in the test plan for that part.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - A 16-beat write misses and walks, and a write of another ID that
+       misses the micro-TLB but hits the L2 is released first. Its W beats
+       cannot enter a buffer full of the first write's beats, and the write
+       side hangs.
+     - high
+     - The W-buffer capacity rule applies to every write that would pass an
+       older one, whether it hit or came from the pending queue. Otherwise
+       writes issue in client order.
+     - ``dr01_wbuf`` (top), ``tb_utlb``
+   * - DR-02
+     - A request matches micro-TLB entry 7 in cycle 0, a fill rewrites entry
+       7 in the same cycle, and the request uses the new PPN in cycle 1. The
+       same holds for a descriptor slot, and for a request that joins a
+       pending page as its answer arrives.
+     - high
+     - A slot written in a cycle is masked out of every match computed
+       before the write. A request that meets a pending page in the cycle of
+       its answer takes that answer.
+     - ``dr02_fill_race`` (top), ``tb_utlb``
+   * - DR-03
+     - A cold walk runs while sixteen other contexts take the context table,
+       its tag is reused by another context, and the walk installs under
+       the reused tag.
+     - high
+     - Walks carry the full context and look the tag up when they install.
+       A tag is reused only after its flash clear and once no lookup
+       carrying it remains in the pipeline.
+     - ``dr03_ctx_reuse`` (top), ``tb_l2tlb``
+   * - DR-04
+     - A global entry of VMID 1 is hit by VMID 2 at the same address.
+     - high
+     - A global entry skips only the ASID compare. The L2 keeps global
+       entries once per ASID.
+     - ``dr04_global_vmid`` (top), ``tb_l2tlb``
+   * - DR-05
+     - A prefetch of an unmapped guard page faults, and software sees
+       records and interrupts for addresses no client used.
+     - medium
+     - Prefetch walks are speculative and end silently when they fault with
+       no demand request attached.
+     - ``dr05_prefetch_guard`` (top), ``tb_ptw``. The record side waits for
+       the fault writer
+   * - DR-06
+     - A walk ends, the address invalidation of its page applies a cycle
+       later and the install lands after that. The stale entry survives the
+       sync. Likewise for a prefetch fill on its way to a port.
+     - high
+     - Every carrier of a result is marked stale until it is written, and
+       installs and prefetches count in the epoch.
+     - ``tb_l2tlb``, ``tb_utlb``, ``tb_ptw`` (unit stale tests). Top-level
+       test waits for the invalidation unit
+   * - DR-07
+     - The instance raises ring ack and accepts quiescence before its
+       synchronizer sees req fall. The clock stops with ack high and every
+       sync in the SoC hangs.
+     - high
+     - Quiescence needs both ring links at rest, and while stopped QACTIVE
+       follows the ring signals.
+     - Not covered yet (Q-Channel)
+   * - DR-08
+     - A write to a page with D clear and a read of the same page share a
+       walk, and the read gets the write's fault.
+     - medium
+     - A walk returns the leaf, and each requester checks its own access. A
+       rewalk for a permission failure never attaches to another walk.
+     - ``dr08_read_after_dirty`` (top), ``tb_ptw``
+   * - DR-09
+     - A record waits in the fault writer when quiescence is accepted, so it
+       is never written.
+     - medium
+     - Quiescence also needs the fault writer empty.
+     - Not covered yet (Q-Channel, fault writer)
+   * - DR-10
+     - The interconnect interleaves read bursts without a gap, so a faulted
+       read never gets its error burst.
+     - medium
+     - The error burst waits for a cycle with no burst open, and after 16
+       cycles goes out at the next beat boundary.
+     - ``dr10_interleave`` (top), ``tb_utlb``
+   * - DR-11
+     - On 4 KiB pages a page lasts 256 cycles while a prefetch walk takes
+       270 to 1,020, so a short prefetch distance stalls on every page.
+     - high
+     - Prefetch distance of 1 to 7 from the descriptor, and the raster trace
+       uses 2 MiB stage-2 pages.
+     - Not covered yet (trace measurements)
+   * - DR-12
+     - The L2 stages were counted from cycle 0, so an L2 hit took 8 cycles
+       and any conflict made it 9.
+     - high
+     - The L2 request leaves from the cycle-1 register and the answer goes
+       straight into the downstream register (valid in cycle 6).
+     - ``dr12_l2_latency`` (top, measured)
+   * - DR-13
+     - Fifteen address invalidations queued ahead of a secure flush delay it
+       to about 45 cycles.
+     - high
+     - A world or all command jumps ahead in its queue and retires the
+       invalidations it covers.
+     - Not covered yet (invalidation unit)
+   * - DR-14
+     - Four ports on 4 KiB pages at both stages need more walk reads than
+       eight dependent walks can issue.
+     - medium
+     - No change. The trace uses 2 MiB stage-2 pages and the 4 KiB variant
+       is reported as a limit of the walker.
+     - Not covered yet (trace measurements)
+   * - DR-15
+     - Cycle 1 of the micro-TLB held the descriptor select, the context
+       compare, a 32:1 select and the checks, about 2.25 ns of 2.35.
+     - medium
+     - The descriptor select moves into cycle 0 and is registered with the
+       request.
+     - ``dr15_hit_latency`` (top, measured), ``make synth``
+   * - DR-16
+     - A 1 GiB stage-1 page over 4 KiB stage-2 pages leaves entries in every
+       L2 set, and an address invalidation reads only one set.
+     - high
+     - Entries record the stage-1 page size, and an address invalidation in
+       a context marked splintered becomes a flash clear of the context.
+     - ``tb_l2tlb`` (splintered test). Top-level test waits for the
+       invalidation unit
+   * - DR-17
+     - An address invalidation clears the micro-TLBs, and before the L2
+       reads the set, a port misses on the page, hits the old L2 entry and
+       refills its micro-TLB. The sync then completes with the old mapping
+       in the port.
+     - high
+     - From the broadcast until the L2 set is cleared, every L2 lookup of
+       that world is stale from its start and installs nothing.
+     - ``tb_l2tlb`` (invalidation window test), pipeline model of
+       ``make model``
+   * - DR-18
+     - A stream with stage 1 disabled hits a global combined entry made for
+       another stream of the same world and VMID.
+     - high
+     - The stage enables are part of the context in every tag and merge
+       compare, global entries included.
+     - ``stage1_off_global`` (top)
+   * - DR-19
+     - A ring request arrives as the Q-Channel accepts, the wake-up term
+       drops once the synchronizer catches up, and the stopped instance
+       never acknowledges.
+     - high
+     - While stopped, QACTIVE is driven from the raw levels of ring_in req
+       and ring_out ack.
+     - Not covered yet (Q-Channel)
+   * - DR-20
+     - A node resets with its old SYNC still held downstream, renumbers from
+       zero, and takes the old SYNC as the return of a new one.
+     - high
+     - Settled in *Shootdown ring and sync protocol*.
+     - Ring model of ``make model``. RTL test waits for the invalidation
+       unit
+   * - DR-21
+     - A secure flush cannot enter a queue full of syncs while the ring is
+       stopped, so the 32-cycle flush limit fails.
+     - high
+     - Settled in *Shootdown ring and sync protocol*.
+     - Not covered yet (invalidation unit)
