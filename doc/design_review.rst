@@ -26,7 +26,7 @@ release, and the case is in the test plan for that part.
      - The W-buffer capacity rule applies to every write that would pass an
        older one, whether it hit or came from the pending queue. Otherwise
        writes issue in client order.
-     - ``dr01_wbuf`` (top), ``tb_utlb``
+     - ``dr01_wbuf`` (top), ``dr01_wbuf`` of ``tb_utlb``
    * - DR-02
      - A request matches micro-TLB entry 7 in cycle 0, a fill rewrites entry
        7 in the same cycle, and the request uses the new PPN in cycle 1. The
@@ -36,7 +36,7 @@ release, and the case is in the test plan for that part.
      - A slot written in a cycle is masked out of every match computed
        before the write. A request that meets a pending page in the cycle of
        its answer takes that answer.
-     - ``dr02_fill_race`` (top), ``tb_utlb``
+     - ``dr02_fill_race`` (top), ``dr02_same_cycle`` of ``tb_utlb``
    * - DR-03
      - A cold walk runs while sixteen other contexts take the context table,
        its tag is reused by another context, and the walk installs under
@@ -45,21 +45,20 @@ release, and the case is in the test plan for that part.
      - Walks carry the full context and look the tag up when they install.
        A tag is reused only after its flash clear and once no lookup
        carrying it remains in the pipeline.
-     - ``dr03_ctx_reuse`` (top), ``tb_l2tlb``
+     - ``dr03_ctx_reuse`` (top), ``context_reuse`` of ``tb_l2tlb``
    * - DR-04
      - A global entry of VMID 1 is hit by VMID 2 at the same address.
      - high
      - A global entry skips only the ASID compare. The L2 keeps global
        entries once per ASID.
-     - ``dr04_global_vmid`` (top), ``tb_l2tlb``
+     - ``dr04_global_vmid`` (top), ``global_entries`` of ``tb_l2tlb``
    * - DR-05
      - A prefetch of an unmapped guard page faults, and software sees
        records and interrupts for addresses no client used.
      - medium
      - Prefetch walks are speculative and end silently when they fault with
        no demand request attached.
-     - ``dr05_prefetch_guard`` (top), ``tb_ptw``. The record side waits for
-       the fault writer
+     - ``dr05_prefetch_guard`` (top), ``spec_fault_silent`` of ``tb_ptw``
    * - DR-06
      - A walk ends, the address invalidation of its page applies a cycle
        later and the install lands after that. The stale entry survives the
@@ -67,8 +66,8 @@ release, and the case is in the test plan for that part.
      - high
      - Every carrier of a result is marked stale until it is written, and
        installs and prefetches count in the epoch.
-     - ``tb_l2tlb``, ``tb_utlb``, ``tb_ptw`` (unit stale tests). Top-level
-       test waits for the invalidation unit
+     - ``stale_answer`` of ``tb_l2tlb``, ``inv_stale`` of ``tb_utlb`` and
+       ``tb_ptw``. The top-level test waits for the invalidation unit
    * - DR-07
      - The instance raises ring ack and accepts quiescence before its
        synchronizer sees req fall. The clock stops with ack high and every
@@ -83,20 +82,20 @@ release, and the case is in the test plan for that part.
      - medium
      - A walk returns the leaf, and each requester checks its own access. A
        rewalk for a permission failure never attaches to another walk.
-     - ``dr08_read_after_dirty`` (top), ``tb_ptw``
+     - ``dr08_read_after_dirty`` (top), ``merge`` and ``faults`` of ``tb_ptw``
    * - DR-09
      - A record waits in the fault writer when quiescence is accepted, so it
        is never written.
      - medium
      - Quiescence also needs the fault writer empty.
-     - Not covered yet (Q-Channel, fault writer)
+     - Not covered yet (Q-Channel)
    * - DR-10
      - The interconnect interleaves read bursts without a gap, so a faulted
        read never gets its error burst.
      - medium
      - The error burst waits for a cycle with no burst open, and after 16
        cycles goes out at the next beat boundary.
-     - ``dr10_interleave`` (top), ``tb_utlb``
+     - ``dr10_interleave`` (top, measured), ``dr10_interleave`` of ``tb_utlb``
    * - DR-11
      - On 4 KiB pages a page lasts 256 cycles while a prefetch walk takes
        270 to 1,020, so a short prefetch distance stalls on every page.
@@ -138,8 +137,8 @@ release, and the case is in the test plan for that part.
      - high
      - Entries record the stage-1 page size, and an address invalidation in
        a context marked splintered becomes a flash clear of the context.
-     - ``tb_l2tlb`` (splintered test). Top-level test waits for the
-       invalidation unit
+     - ``splinter_invalidate`` of ``tb_l2tlb``. The top-level test waits
+       for the invalidation unit
    * - DR-17
      - An address invalidation clears the micro-TLBs, and before the L2
        reads the set, a port misses on the page, hits the old L2 entry and
@@ -148,7 +147,7 @@ release, and the case is in the test plan for that part.
      - high
      - From the broadcast until the L2 set is cleared, every L2 lookup of
        that world is stale from its start and installs nothing.
-     - ``tb_l2tlb`` (invalidation window test), pipeline model of
+     - ``invalidate_window`` of ``tb_l2tlb``, pipeline model of
        ``make model``
    * - DR-18
      - A stream with stage 1 disabled hits a global combined entry made for
@@ -163,8 +162,9 @@ release, and the case is in the test plan for that part.
        never acknowledges.
      - high
      - While stopped, QACTIVE is driven from the raw levels of ring_in req
-       and ring_out ack.
-     - Not covered yet (Q-Channel)
+       and ring_out ack (now in the specification).
+     - Not covered yet (Q-Channel). Test plan: a ring req raised in the
+       cycle the request is accepted must wake the clock
    * - DR-20
      - A node resets with its old SYNC still held downstream, renumbers from
        zero, and takes the old SYNC as the return of a new one.
@@ -176,5 +176,8 @@ release, and the case is in the test plan for that part.
      - A secure flush cannot enter a queue full of syncs while the ring is
        stopped, so the 32-cycle flush limit fails.
      - high
-     - Settled in *Shootdown ring and sync protocol*.
-     - Not covered yet (invalidation unit)
+     - A flush slot per bank beside the queue always accepts world and all
+       commands, as *Shootdown ring and sync protocol* settles.
+     - Not covered yet (invalidation unit). Test plan: a secure flush
+       with the ring stopped, four messages unreturned and the secure queue
+       full of syncs clears every secure entry within 32 cycles

@@ -496,6 +496,19 @@ One record is written per faulting walk, for the first non-speculative
 request attached to it, and one per request that faults with ``STREAM`` or
 ``DESC_ACCESS``. A bare-mode address fault (stage 0) writes no record.
 
+Q-Channel
+---------
+
+The instance accepts quiescence (QACCEPTn low) only when it holds no
+transaction, walk, L2 lookup, install, command or ring message, the fault
+writer holds no record and has no write outstanding, and both ring links are
+at rest with req and ack low on both sides after synchronization. Otherwise
+it denies (QDENY high). While stopped it accepts no transfer on any port, and
+QACTIVE is high while any client AxVALID, PSEL, the raw ``ring_in_req`` or the
+raw ``ring_out_ack`` is high. The raw ring levels are used, not a difference
+from their synchronized values, because both are low at rest and a request
+that arrives as quiescence is accepted must still wake the clock.
+
 Reset
 -----
 
