@@ -512,7 +512,8 @@ that arrives as quiescence is accepted must still wake the clock.
 Reset
 -----
 
-While ``rst_n`` is low every VALID and READY output is low, ``ring_in_ack``,
+From the first rising edge of ``clk`` at which ``rst_n`` is sampled low until
+``rst_n`` is high again, every VALID and READY output is low, ``ring_in_ack``,
 ``ring_out_req``, both interrupts, ``qdeny`` and ``qactive`` are low and
 ``qacceptn`` is high. Reset clears every cached descriptor, translation and
 walk step, every queue and every register. Buffered fault records and record
