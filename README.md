@@ -77,8 +77,31 @@ needs and runs `make ci`.
 | L2 SRAM enables per translation, raster decode trace | at most 0.05 | not measured yet | none |
 | Translation stall cycles, prefetch on, 250-cycle memory | at most 3% | not measured yet | none |
 | Secure-world flush | within 32 cycles | not measured (no invalidation unit yet) | none |
-| Clock on ASAP7, slow corner | 425 MHz | see below | `make synth` |
+| Clock on ASAP7, slow corner, before placement | 425 MHz | met, worst slack +464 ps | `make synth` |
 | Ring and pipeline models | pass | pass, 6,186,383 and 51,164 states | `make model` |
+
+## Synthesis
+
+`make synth` synthesizes the full-size design with the stock ASAP7 flow
+(slang front end, hierarchical, no ABC) and times it with OpenSTA at 2.35 ns
+against the slow-corner library, data pins only, before placement. It gave
+707,976 cells and the eight `fakeram7_128x64` way macros, with no negative
+slack. The worst path per unit:
+
+| Unit | Cells | Worst slack | Logic levels |
+|---|---|---|---|
+| kt_utlb (each of four) | about 114,000 | +505 ps | 36 |
+| kt_l2tlb | 134,300 | +572 ps | 38 |
+| kt_ptw with kt_pwc | 75,500 | +1,143 ps | 24 |
+| kt_ctx | 24,200 | +1,087 ps | 26 |
+| kt_regs | 2,300 | +930 ps | 11 |
+| kt_fault | 9,800 | +1,318 ps | 8 |
+
+The overall worst slack, +464 ps, is the input-to-output path from `qreqn` to
+`qdeny` under the constraint file's port delays. Placement, routing, the fast
+corner and hold have not been run, and the cell count is far above what one
+layout run handles, so `make pnr` will need reduced sizes or unit-by-unit
+runs.
 
 ## Known issues
 
