@@ -27,7 +27,7 @@ foreach line [split $setup_problems "\n"] {
     set port [get_ports -quiet $name]
     if {$port ne ""} {
       set starts {}
-      foreach start [all_fanin -to $port -startpoints_only -flat] {
+      foreach start [get_fanin -to $port -startpoints_only -flat] {
         lappend starts [get_full_name $start]
       }
       if {$starts eq "rst_n"} {
@@ -52,34 +52,51 @@ puts "SYNTH check_setup clean: one clock, no loop, every endpoint constrained ex
 set macros [llength [get_cells -hierarchical -quiet -filter "ref_name == fakeram7_128x64"]]
 puts "SYNTH macros fakeram7_128x64: $macros (8 expected)"
 
-# Worst endpoint per unit, keyed by the first u_ instance on the path
+# Worst endpoint per unit instance, keyed by the path up to the first u_ instance
+# (u_l2tlb, g_port[2].u_utlb)
 set worst [dict create]
-set ends [dict create]
 set paths [find_timing_paths -path_delay max -group_path_count 10000000 \
   -endpoint_path_count 1 -unique_paths_to_endpoint]
 foreach path $paths {
   set name [get_full_name [get_property $path endpoint]]
   set unit "top"
-  foreach segment [split $name "/."] {
-    if {[string match "u_*" $segment]} {
-      set unit [regsub {\[[0-9]+\]$} $segment ""]
-      break
-    }
+  if {[regexp -indices {(?:^|[./])u_[A-Za-z0-9_]+} $name match]} {
+    set unit [string range $name 0 [lindex $match 1]]
   }
   set slack [get_property $path slack]
-  if {![dict exists $worst $unit] || $slack < [dict get $worst $unit]} {
-    dict set worst $unit $slack
-    dict set ends $unit $name
+  if {![dict exists $worst $unit] || $slack < [lindex [dict get $worst $unit] 0]} {
+    dict set worst $unit [list $slack $path]
   }
 }
 puts "SYNTH endpoints timed: [llength $paths]"
+
+# Logic levels count the cells after the launching flop or input port. Path objects
+# are freed by the next search, so we read them all before any report.
+proc instance_of {pin} {
+  set cut [string last "/" $pin]
+  return [expr {$cut < 0 ? "" : [string range $pin 0 [expr {$cut - 1}]]}]
+}
+set summary {}
+foreach unit [lsort [dict keys $worst]] {
+  lassign [dict get $worst $unit] slack path
+  set from [get_full_name [get_property $path startpoint]]
+  set to [get_full_name [get_property $path endpoint]]
+  set launch [instance_of $from]
+  set levels 0
+  foreach point [get_property $path points] {
+    set pin [get_full_name [get_property $point pin]]
+    if {[instance_of $pin] in [list "" $launch]} { continue }
+    if {[get_property [get_property $point pin] direction] eq "output"} { incr levels }
+  }
+  lappend summary [format "SYNTH worst slack %-18s %8.1f ps, %2d levels, %s to %s" \
+    $unit $slack $levels $from $to]
+  dict set worst $unit $to
+}
 foreach unit [lsort [dict keys $worst]] {
   puts "Worst path of $unit"
-  report_checks -path_delay max -to [dict get $ends $unit] -format full_clock_expanded -digits 1
+  report_checks -path_delay max -to [dict get $worst $unit] -format full_clock_expanded -digits 1
 }
-foreach unit [lsort [dict keys $worst]] {
-  puts [format "SYNTH worst slack %-12s %9.1f ps at %s" $unit [dict get $worst $unit] [dict get $ends $unit]]
-}
+puts [join $summary "\n"]
 
 set wns [sta::worst_slack -max]
 set tns [sta::total_negative_slack -max]
