@@ -173,6 +173,16 @@ and tags the fetch with the tracker's number, so answers can come back in any
 order. A tracker that an invalidation has made stale takes no new misses, and
 a later miss of its stream starts a second fetch beside it.
 
+The answer of a stale tracker reaches the ports with ``stale`` set and the
+epoch of its fetch, and it is not cached. A port keeps one ask per stream and
+world, and an apply of the world drops these asks, so a request that misses
+after the apply asks again and waits for the new fetch. A stale answer serves
+only the waiting requests that are themselves marked stale and that arrived
+in the epoch of the fetch. They keep the mark, so their L2 requests carry it.
+A request that arrived in the other epoch could outlive the sync that waits
+for the fetch, so it asks again, as does any other request that lets a stale
+answer go by. A request in its first two cycles never takes a stale answer.
+
 While a walk answer waits for the L2 to take it, its stale
 flag can still rise if an invalidation of its world applies, so checkers of
 that handshake allow ``stale`` to go from 0 to 1 and hold every other field.

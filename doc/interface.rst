@@ -349,9 +349,9 @@ A descriptor read that is in flight when an ``INV_STREAM``, ``INV_WORLD`` or
 ``INV_ALL`` of its world is applied is stale, and so is a read that starts in
 the cycle of the apply. Every command of the world marks the read, also an
 ``INV_STREAM`` of another stream, because the mark is not decoded further. The
-requests that were already waiting for the read use the descriptor that it
-returns, which may be the old or the new one, and the descriptor is not
-cached. A request of that stream and world that misses after the apply does
+requests that were already waiting for the read may use the descriptor that
+it returns, which may be the old or the new one, and nothing they bring back
+is cached. A request of that stream and world that misses after the apply does
 not wait for the stale read. It starts a read of its own, which returns the
 new descriptor.
 After a sync completes, no request uses a value that was invalidated before

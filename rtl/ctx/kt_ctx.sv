@@ -4,9 +4,10 @@
 // and each tracker either reads the descriptor through the walker, tagged with
 // its own number so that reads overlap and return in any order, or is answered
 // not-permitted at once when its world's table is off or too short. A tracker
-// made stale by an invalidation takes no further misses. An answer is
-// registered, broadcast to all ports in the next cycle and written into the
-// table at the end of that cycle, with written[] high.
+// made stale by an invalidation takes no further misses, and its answer goes
+// to the ports marked stale and is not cached. An answer is registered,
+// broadcast to all ports in the next cycle and written into the table at the
+// end of that cycle, with written[] high.
 module kt_ctx (
     input logic clk,
     input logic rst_n,
@@ -29,6 +30,7 @@ module kt_ctx (
     logic world;
     logic error;
     logic install;
+    logic stale;
     logic epoch;
     logic [CTX_INDEX_WIDTH-1:0] slot;
     desc_set_t set;
@@ -241,12 +243,14 @@ module kt_ctx (
       fill_d.epoch = |(rsp_match & fetch_epoch_q);
       fill_d.slot  = install_slot;
       if (!desc.rsp.error) fill_d.set = decode_set(desc.rsp.data);
-      fill_d.install = !desc.rsp.error && !desc.rsp.stale && !(|(rsp_match & fetch_stale_q)) &&
-          !apply_world[desc.rsp.world];
+      fill_d.stale = desc.rsp.stale || (|(rsp_match & fetch_stale_q)) ||
+          apply_world[desc.rsp.world];
+      fill_d.install = !desc.rsp.error && !fill_d.stale;
     end else if (deny_take) begin
       fill_valid_d = 1'b1;
       fill_d.sid = fetch_sid_q[deny_pick];
       fill_d.world = fetch_world_q[deny_pick];
+      fill_d.stale = fetch_stale_q[deny_pick] || apply_world[fetch_world_q[deny_pick]];
       fill_d.epoch = fetch_epoch_q[deny_pick];
       fill_d.set.loaded = 1'b1;
     end
@@ -392,6 +396,8 @@ module kt_ctx (
   assign desc_fill.sid = fill_q.sid;
   assign desc_fill.world = fill_q.world;
   assign desc_fill.error = fill_q.error;
+  assign desc_fill.stale = fill_q.stale || apply_world[fill_q.world];
+  assign desc_fill.epoch = fill_q.epoch;
   assign desc_fill.set = fill_q.set;
 
   assign desc.req_valid = rst_n && req_valid_q;

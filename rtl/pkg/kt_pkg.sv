@@ -242,11 +242,14 @@ package kt_pkg;
     logic [DESC_USED_WORDS-1:0][T_DATA_WIDTH-1:0] data;
   } desc_rsp_t;
 
-  // kt_ctx to the ports when a descriptor set arrives
+  // kt_ctx to the ports when a descriptor set arrives. A stale answer was read across an
+  // invalidation of its world, and epoch is the one current when its fetch was taken.
   typedef struct packed {
     logic [SID_WIDTH-1:0] sid;
     logic world;
     logic error;
+    logic stale;
+    logic epoch;
     desc_set_t set;
   } desc_fill_t;
 

@@ -9,6 +9,8 @@ bind kt_ctx kt_ctx_sva u_ctx_sva (
     .rsp(desc.rsp),
     .miss_ready(miss_ready),
     .fill_valid(desc_fill_valid),
+    .fill(desc_fill),
+    .install(install_here),
     .slot_valid(valid_q),
     .slot_sid(sid_q),
     .slot_loaded(loaded_q),

@@ -11,6 +11,8 @@ module kt_ctx_sva
     input desc_rsp_t rsp,
     input logic [NUM_PORTS-1:0] miss_ready,
     input logic fill_valid,
+    input desc_fill_t fill,
+    input logic [CTX_ENTRIES-1:0] install,
     input logic [CTX_ENTRIES-1:0] slot_valid,
     input logic [CTX_ENTRIES-1:0][SID_WIDTH-1:0] slot_sid,
     input logic [CTX_ENTRIES-1:0][NUM_WORLDS-1:0] slot_loaded,
@@ -70,6 +72,10 @@ module kt_ctx_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_valid |-> in_flight[rsp.tag] && in_flight_req[rsp.tag].world == rsp.world &&
       in_flight_req[rsp.tag].sid == rsp.sid);
+
+  // A stale answer goes to the ports but never into the table
+  a_stale_not_cached :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid && fill.stale |-> install == '0);
 
   // Table
   a_unique_sid :

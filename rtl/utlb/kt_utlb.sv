@@ -522,13 +522,17 @@ module kt_utlb
       .idle(resp_idle)
   );
 
-  // Descriptor misses: one ask per stream and world, tracked until its set arrives
+  // Descriptor misses: one ask per stream and world, tracked until its set arrives. An apply
+  // of the world forgets the ask, because its answer may now be stale and serves only the
+  // requests that were already waiting. Later misses ask again.
   always_comb begin
     ar_desc_known = 1'b0;
     aw_desc_known = 1'b0;
     for (int i = 0; i < DESC_ASKS; i++) begin
-      ask_table_clear[i] = ctx.desc_fill_valid && ask_table_sid[i] == ctx.desc_fill.sid &&
-          ask_table_world[i] == ctx.desc_fill.world;
+      ask_table_clear[i] = (ctx.desc_fill_valid && !ctx.desc_fill.stale &&
+                            ask_table_sid[i] == ctx.desc_fill.sid &&
+                            ask_table_world[i] == ctx.desc_fill.world) ||
+          (inv.apply && inv_marks_world(inv.cmd, ask_table_world[i]));
       if (ask_table_valid[i] && ask_table_sid[i] == ar_s1_sid &&
           ask_table_world[i] == ar_s1_world) begin
         ar_desc_known = 1'b1;

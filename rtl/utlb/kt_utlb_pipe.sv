@@ -119,12 +119,14 @@ module kt_utlb_pipe
   desc_status_e s1_status;
   logic [UTLB_ENTRIES-1:0] s1_match;
   logic s1_stale;
+  logic s1_epoch;
   logic [BEAT_POS_WIDTH-1:0] s1_beat_start;
   logic [BEAT_POS_WIDTH-1:0] s1_beat_end;
 
   // Cycle 1 decision
   access_t s1_access;
   logic late_desc;
+  logic late_stale;
   logic world_enabled;
   logic tlb_hit;
   logic hit_allowed;
@@ -182,8 +184,9 @@ module kt_utlb_pipe
     end
   end
 
-  // A set arriving this cycle is newer than any cached copy
-  assign fill_bypass = desc_fill_valid && desc_fill.sid == in_req.user &&
+  // A set arriving this cycle is newer than any cached copy. A stale one is left to the
+  // requests that waited for it.
+  assign fill_bypass = desc_fill_valid && !desc_fill.stale && desc_fill.sid == in_req.user &&
       desc_fill.world == in_world;
 
   always_comb begin
@@ -213,6 +216,7 @@ module kt_utlb_pipe
       s1_status <= status0;
       s1_match <= lookup_match;
       s1_stale <= inv_apply && inv_marks_world(inv_cmd, in_world);
+      s1_epoch <= inv_epoch;
       s1_beat_start <= beat_pos;
       s1_beat_end <= beat_pos + BEAT_POS_WIDTH'(in_req.len) + 1'b1;
     end
@@ -224,7 +228,9 @@ module kt_utlb_pipe
   assign s1_access = make_access(s1_req, IS_WRITE);
   assign lookup_match_q = s1_match;
   assign lookup_ctx = make_ctx(s1_set, s1_world);
-  assign late_desc = s1_status == DESC_MISSING && desc_fill_valid &&
+  assign late_desc = s1_status == DESC_MISSING && desc_fill_valid && !desc_fill.stale &&
+      desc_fill.sid == s1_sid && desc_fill.world == s1_world;
+  assign late_stale = s1_status == DESC_MISSING && desc_fill_valid && desc_fill.stale &&
       desc_fill.sid == s1_sid && desc_fill.world == s1_world;
   assign world_enabled = cfg_world[s1_world].enable;
   assign tlb_hit = lookup_hits != '0;
@@ -235,6 +241,7 @@ module kt_utlb_pipe
     s1_base.req = s1_req;
     s1_base.set = s1_set;
     s1_base.stale = s1_stale;
+    s1_base.epoch = s1_epoch;
     s1_base.beat_start = s1_beat_start;
     s1_base.beat_end = s1_beat_end;
   end
@@ -247,8 +254,10 @@ module kt_utlb_pipe
             apply_desc(s1_base, desc_fill.error, desc_fill.set, cfg_world[desc_fill.world].enable);
       end else begin
         s1_desc = s1_base;
+        // The queue does not see a set in the push cycle, so a request that lets a stale
+        // answer go by asks again rather than wait for an ask that has just been answered.
         s1_desc.state = STATE_WAIT_DESC;
-        s1_desc.asked = desc_known;
+        s1_desc.asked = desc_known && !late_stale;
       end
     end else begin
       s1_desc = apply_desc(s1_base, s1_status == DESC_READ_ERROR, s1_set, world_enabled);

@@ -57,6 +57,7 @@ package kt_utlb_pkg;
     logic [PEND_TAG_WIDTH-1:0] tag;
     logic no_merge;
     logic stale;
+    logic epoch;
     logic asked;
     logic record;
     logic desc_error;

@@ -93,6 +93,7 @@ module kt_utlb_queue
   logic [BEAT_POS_WIDTH-1:0] beat_end[QUEUE_DEPTH];
   logic [QUEUE_DEPTH-1:0] no_merge;
   logic [QUEUE_DEPTH-1:0] stale;
+  logic [QUEUE_DEPTH-1:0] epoch;
   logic [QUEUE_DEPTH-1:0] asked;
   logic [QUEUE_DEPTH-1:0] picked;
   logic [QUEUE_DEPTH-1:0] record_due;
@@ -105,7 +106,9 @@ module kt_utlb_queue
   // Arrivals, worked out once for the whole queue
   logic [QUEUE_DEPTH-1:0] world;
   logic [QUEUE_DEPTH-1:0] marked;
+  logic [QUEUE_DEPTH-1:0] desc_match;
   logic [QUEUE_DEPTH-1:0] desc_hit;
+  logic [QUEUE_DEPTH-1:0] desc_refused;
   logic [QUEUE_DEPTH-1:0] fill_hit;
   logic [QUEUE_DEPTH-1:0] fill_allowed;
   logic [QUEUE_DEPTH-1:0] fill_ready;
@@ -200,8 +203,14 @@ module kt_utlb_queue
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       world[i] = req[i].prot[1];
       marked[i] = inv_apply && inv_marks_world(inv_cmd, world[i]);
-      desc_hit[i] = valid[i] && state[i] == STATE_WAIT_DESC && desc_fill_valid &&
+      desc_match[i] = valid[i] && state[i] == STATE_WAIT_DESC && desc_fill_valid &&
           req[i].user == desc_fill.sid && world[i] == desc_fill.world;
+      // A stale set serves only requests that were waiting at the apply, and only in the
+      // epoch of its fetch, so that nothing a sync no longer waits for can use it. Any other
+      // request asks again.
+      desc_hit[i] = desc_match[i] &&
+          (!desc_fill.stale || ((stale[i] || marked[i]) && epoch[i] == desc_fill.epoch));
+      desc_refused[i] = desc_match[i] && !desc_hit[i];
       ask_hit[i] = asked_valid && req[i].user == asked_sid && world[i] == asked_world;
       fill_hit[i] = valid[i] && state[i] == STATE_WAIT_FILL && fill_valid && tag[i] == fill.tag;
       fill_allowed[i] = fill_access_ok[req[i].prot[2]][req[i].prot[0]];
@@ -370,6 +379,7 @@ module kt_utlb_queue
         stale[i] <= push_entry.stale || (inv_apply && inv_marks_world(
             inv_cmd, push_entry.req.prot[1]
         ));
+        epoch[i] <= push_entry.epoch;
         asked[i] <= push_entry.asked || (asked_valid && push_entry.req.user == asked_sid &&
                                          push_entry.req.prot[1] == asked_world);
         picked[i] <= 1'b0;
@@ -379,6 +389,7 @@ module kt_utlb_queue
         drained[i] <= 1'b0;
       end else if (valid[i]) begin
         if (marked[i]) stale[i] <= 1'b1;
+        if (desc_refused[i]) asked[i] <= 1'b0;
         if (ask_hit[i]) asked[i] <= 1'b1;
 
         // Descriptor set arrives
@@ -386,7 +397,7 @@ module kt_utlb_queue
           set[i] <= desc_set;
           no_merge[i] <= 1'b0;
           picked[i] <= 1'b0;
-          stale[i] <= marked[i];
+          stale[i] <= marked[i] || desc_fill.stale;
           record_due[i] <= desc_fault;
           desc_error[i] <= desc_fill.error;
           if (desc_fault) state[i] <= STATE_FAULT;

@@ -391,6 +391,11 @@ module tb_ctx;
       if (fill.error || !fill.set.loaded || fill.set.permitted)
         fail($sformatf("fill for %s not a plain not-permitted answer", key_name(key)));
     end
+    if (fill.stale !== (window.stale || apply_covers(fill.world) || (read && response_stale)))
+      fail($sformatf("fill for %s stale %b against its fetch", key_name(key), fill.stale));
+    if (fill.epoch !== window.epoch)
+      fail($sformatf(
+           "fill for %s epoch %b, fetch taken in %b", key_name(key), fill.epoch, window.epoch));
     fills++;
     deny_fills += int'(!read);
     error_fills += int'(read && fill.error);

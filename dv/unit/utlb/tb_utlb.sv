@@ -763,16 +763,21 @@ module tb_utlb;
   // Descriptor cache stand-in
   // ---------------------------------------------------------------------------------------
 
+  // The set is read when the fetch is taken, and an apply of the world marks the fetch stale
   typedef struct {
     int ready_cycle;
     bit [SID_WIDTH-1:0] sid;
     bit world;
+    bit stale;
+    bit epoch;
+    desc_set_t set;
   } desc_job_t;
 
   desc_job_t desc_jobs[$];
   ctx_entry_t [CTX_ENTRIES-1:0] ctx_slots;
   int ctx_victim;
   int desc_misses;
+  int stale_descriptors;
   int pending_slot_write;
   ctx_entry_t pending_slot_value;
 
@@ -818,12 +823,15 @@ module tb_utlb;
         answer.sid = job.sid;
         answer.world = job.world;
         answer.error = desc_read_error[job.world][job.sid];
-        answer.set = desc_table[job.world][job.sid];
+        answer.stale = job.stale;
+        answer.epoch = job.epoch;
+        answer.set = job.set;
         answer.set.loaded = 1'b1;
         if (!world_enable[job.world]) answer.set.permitted = 1'b0;
         ctx.desc_fill = answer;
         ctx.desc_fill_valid = 1'b1;
-        if (!answer.error) begin
+        stale_descriptors += int'(job.stale);
+        if (!answer.error && !job.stale) begin
           int slot;
           slot = -1;
           for (int i = 0; i < CTX_ENTRIES; i++) begin
@@ -850,7 +858,14 @@ module tb_utlb;
     if (rst_n && ctx.miss_valid && ctx.miss_ready) begin
       desc_misses++;
       desc_jobs.push_back('{ready_cycle: cycle + ctx_latency, sid: ctx.miss_sid,
-                          world: ctx.miss_world});
+                          world: ctx.miss_world, stale: 1'b0, epoch: inv.epoch,
+                          set: desc_table[ctx.miss_world][ctx.miss_sid]});
+    end
+    if (rst_n && inv.apply) begin
+      foreach (desc_jobs[i]) begin
+        if (inv.cmd.op == CMD_INV_ALL || inv.cmd.world == desc_jobs[i].world)
+          desc_jobs[i].stale = 1'b1;
+      end
     end
   end
 
@@ -1925,6 +1940,64 @@ module tb_utlb;
     wait_done();
   endtask
 
+  // A descriptor fetch in flight when INV_STREAM applies answers stale with the old set. The
+  // request that waited for it may use that set, marked stale. Requests that arrive after the
+  // apply, also in the cycles around the stale answer, fetch again and use the new set.
+  task automatic test_stale_descriptor();
+    localparam bit [SID_WIDTH-1:0] SID_MOVED = 8'd40;
+    ctx_t old_ctx;
+    ctx_t new_ctx;
+    txn_c first;
+    txn_c late[$];
+    int answer_cycle;
+    int misses_before;
+    bit [VPN_WIDTH-1:0] vpn;
+    vpn = 29'hE80;
+    desc_table[1][SID_MOVED] = make_set(1'b1, 1'b1, 14'd5, 16'd21);
+    old_ctx = model_ctx(desc_table[1][SID_MOVED], 1'b1);
+    map_page(old_ctx, vpn, PAGE_4K, 28'h1E80, perm_all);
+    ctx_latency = 30;
+    stale_descriptors = 0;
+    misses_before = desc_misses;
+    first = new_txn(1'b0, 4'd1, page_addr(vpn), SID_MOVED, 1'b1);
+    send(first);
+    while (desc_jobs.size() == 0) @(posedge clk);
+    answer_cycle = desc_jobs[0].ready_cycle;
+    wait_cycles(5);
+
+    // Software moves the stream to a new address space, then invalidates it
+    desc_table[1][SID_MOVED] = make_set(1'b1, 1'b1, 14'd5, 16'd22);
+    new_ctx = model_ctx(desc_table[1][SID_MOVED], 1'b1);
+    map_page(new_ctx, vpn, PAGE_4K, 28'h2E80, perm_all);
+    @(negedge clk);
+    inv.apply = 1'b1;
+    inv.cmd   = '{op: CMD_INV_STREAM, world: 1'b1, sid: SID_MOVED, default: '0};
+    @(negedge clk);
+    inv.apply = 1'b0;
+    for (int i = 0; i < 7; i++) begin
+      late.push_back(
+          new_txn(
+          1'b0, 4'(2 + i), page_addr(vpn, 16 * (i + 1)), SID_MOVED, 1'b1, 8'd0, answer_cycle - 4 + i
+          ));
+      send(late[i]);
+    end
+    wait_done();
+    if (stale_descriptors != 1) fail($sformatf("%0d stale descriptor answers", stale_descriptors));
+    if (desc_misses - misses_before < 2) fail("no descriptor fetch after the invalidation");
+    if (first.pa_used[PA_WIDTH-1:PAGE_SHIFT] != 28'h1E80)
+      fail("the waiting request did not take the stale answer");
+    foreach (late[i]) begin
+      if (late[i].pa_used[PA_WIDTH-1:PAGE_SHIFT] != 28'h2E80)
+        fail($sformatf("request %0d after the invalidation used the old descriptor", i));
+    end
+    foreach (l2_log[i]) begin
+      if (l2_log[i].ctx == old_ctx && !l2_log[i].stale)
+        fail("L2 request with the old descriptor set left unmarked");
+      if (l2_log[i].ctx == new_ctx && l2_log[i].stale)
+        fail("L2 request with the new descriptor set marked stale");
+    end
+  endtask
+
   task automatic test_reset_traffic();
     bit [VPN_WIDTH-1:0] vpn;
     base_setup();
@@ -2145,6 +2218,7 @@ module tb_utlb;
           "inv_stale": test_inv_stale();
           "stale_wait": test_stale_wait();
           "stale_page_join": test_stale_page_join();
+          "stale_descriptor": test_stale_descriptor();
           "reset_traffic": test_reset_traffic();
           "random_mix": test_random_mix();
           default: fail("unknown test");
@@ -2201,6 +2275,7 @@ module tb_utlb;
         "inv_stale",
         "stale_wait",
         "stale_page_join",
+        "stale_descriptor",
         "reset_traffic",
         "random_mix"
     };
