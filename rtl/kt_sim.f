@@ -17,6 +17,8 @@ rtl/sva/kt_l2tlb_sva.sv
 rtl/sva/kt_l2tlb_bind.sv
 rtl/sva/kt_ptw_sva.sv
 rtl/sva/kt_ptw_bind.sv
+rtl/sva/kt_pwc_sva.sv
+rtl/sva/kt_pwc_bind.sv
 rtl/sva/kt_utlb_sva.sv
 rtl/sva/kt_utlb_bind.sv
 rtl/sva/kt_inv_sva.sv

@@ -14,5 +14,7 @@ bind kt_ctx kt_ctx_sva u_ctx_sva (
     .slot_valid(valid_q),
     .slot_sid(sid_q),
     .slot_loaded(loaded_q),
-    .busy(inv.busy)
+    .busy(inv.busy),
+    .replace(desc.rsp_valid && fill_d.install && evict),
+    .refuse(deny_take)
 );

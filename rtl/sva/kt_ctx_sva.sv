@@ -16,7 +16,9 @@ module kt_ctx_sva
     input logic [CTX_ENTRIES-1:0] slot_valid,
     input logic [CTX_ENTRIES-1:0][SID_WIDTH-1:0] slot_sid,
     input logic [CTX_ENTRIES-1:0][NUM_WORLDS-1:0] slot_loaded,
-    input logic busy
+    input logic busy,
+    input logic replace,
+    input logic refuse
 );
   // Fetches seen on the walker side, by tag
   logic [DESC_TRACKERS-1:0] in_flight;
@@ -86,4 +88,15 @@ module kt_ctx_sva
 
   a_never_busy :
   assert property (@(posedge clk) disable iff (!rst_n) !busy);
+
+  // Cover points
+  c_replace :
+  cover property (@(posedge clk) disable iff (!rst_n) replace);
+
+  c_world_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) refuse);
+
+  c_stream_not_permitted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && !rsp.stale && !rsp.error && !rsp.data[0][DESC_VALID]);
 endmodule

@@ -65,4 +65,16 @@ module kt_l2tlb_arb_sva
 
   inv_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) inv_wait < WAIT_WIDTH'(AGED_BOUND));
+
+  // Cover points. An install or invalidation read granted over a demand lookup can only
+  // have reached the age limit.
+  c_demand_over_prefetch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (grant_lookup & demand) != '0 && (lookup_valid & lookup_prefetch) != '0);
+
+  c_install_aged :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_install && demand != '0);
+
+  c_inv_aged :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_inv && demand != '0);
 endmodule

@@ -36,5 +36,11 @@ bind kt_l2tlb kt_l2tlb_sva u_sva (
     .meta_tag(u_meta.tag),
     .super_valid(u_super.valid),
     .super_entries(u_super.entries),
-    .super_written(super_written)
+    .super_written(super_written),
+    .apply_address(apply_address),
+    .inv_pending(inv_pending),
+    .ctx_flash(ctx_flash),
+    .install_stale(install_stale),
+    .install_cause(install_head.rsp.fault.cause),
+    .install_ports(install_head.rsp.port_mask)
 );

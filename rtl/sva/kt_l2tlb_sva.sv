@@ -51,7 +51,15 @@ module kt_l2tlb_sva
     // Superpage array
     input logic [L2_SUPER_ENTRIES-1:0] super_valid,
     input entry_t super_entries[L2_SUPER_ENTRIES],
-    input logic [L2_SUPER_ENTRIES-1:0] super_written
+    input logic [L2_SUPER_ENTRIES-1:0] super_written,
+
+    // Cover point sources
+    input logic apply_address,
+    input logic inv_pending,
+    input logic [L2_CTX_ENTRIES-1:0] ctx_flash,
+    input logic install_stale,
+    input fault_cause_e install_cause,
+    input logic [NUM_PORTS-1:0] install_ports
 );
   // Reset
   property p_reset_quiet;
@@ -290,4 +298,21 @@ module kt_l2tlb_sva
   a_super_unique :
   assert property (@(posedge clk) disable iff (!rst_n) super_written != '0 |-> !super_duplicate)
   else $error("kt_l2tlb: superpage entry %0d overlaps another valid entry", written_slot);
+
+  // Cover points
+  c_super_hit_sram_off :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      r_valid && r_kind == OP_LOOKUP && r_super_hit != '0 && !r_sram_read);
+
+  c_tag_reused :
+  cover property (@(posedge clk) disable iff (!rst_n) allocate && ctx_valid[allocate_tag]);
+
+  c_splintered_flash :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apply_address && !inv_pending && ctx_flash != '0);
+
+  c_stale_answer_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      r_valid && r_kind == OP_INSTALL && install_stale && install_cause == FAULT_NONE &&
+      install_ports != '0);
 endmodule

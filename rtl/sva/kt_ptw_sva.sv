@@ -48,7 +48,8 @@ module kt_ptw_sva
     input logic s2_install_valid,
     input logic [WALK_SLOT_WIDTH-1:0] s2_install_slot,
     input logic s2_install_world,
-    input logic [WALK_SLOT_WIDTH-1:0] answer_slot
+    input logic [WALK_SLOT_WIDTH-1:0] answer_slot,
+    input logic walk_join
 );
 
   localparam int IDS = 1 << T_ID_WIDTH;
@@ -229,4 +230,39 @@ module kt_ptw_sva
       idle |-> slot_valid == '0 && fetch_valid == '0)
   else $error("kt_ptw: idle with a walk in flight");
 
+  // Cover points
+  logic walk_answer;
+  logic [WALK_SLOTS-1:0][4:0] walk_reads;
+
+  assign walk_answer = walk_rsp_valid && walk_rsp_ready;
+
+  // Table reads per walk, saturating
+  always_ff @(posedge clk) begin
+    if (!rst_n) walk_reads <= '0;
+    else begin
+      if (ar_valid && ar_ready && ar_id < T_ID_WIDTH'(WALK_SLOTS) &&
+          walk_reads[ar_id[WALK_SLOT_WIDTH-1:0]] != '1) begin
+        walk_reads[ar_id[WALK_SLOT_WIDTH-1:0]] <= walk_reads[ar_id[WALK_SLOT_WIDTH-1:0]] + 1'b1;
+      end
+      if (walk_start) walk_reads[walk_start_slot] <= '0;
+    end
+  end
+
+  c_all_slots_walking :
+  cover property (@(posedge clk) disable iff (!rst_n) &slot_valid);
+
+  c_walk_attach :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_join);
+
+  c_speculative_fault_silent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      walk_answer && walk_rsp.fault.cause != FAULT_NONE && slot_info[answer_slot].speculative);
+
+  c_stale_leaf_answered :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      walk_answer && walk_rsp.stale && walk_rsp.fault.cause == FAULT_NONE);
+
+  c_cold_nested_walk :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      walk_answer && walk_rsp.fault.cause == FAULT_NONE && walk_reads[answer_slot] == 5'd15);
 endmodule

@@ -100,7 +100,33 @@ module kt_utlb_sva
     input logic [BEAT_POS_WIDTH-1:0] w_write_pos,
     input logic [BEAT_POS_WIDTH-1:0] w_head,
     input logic w_consume,
-    input logic [BEAT_POS_WIDTH-1:0] w_read_pos
+    input logic [BEAT_POS_WIDTH-1:0] w_read_pos,
+
+    // Cover point sources
+    input logic [VPN_WIDTH-1:0] ar_vpn,
+    input logic [VPN_WIDTH-1:0] aw_vpn,
+    input logic [UTLB_ENTRIES-1:0] entry_written,
+    input logic [UTLB_ENTRIES-1:0] ar_hits,
+    input logic ar_touch,
+    input logic [UTLB_ENTRIES-1:0] aw_hits,
+    input logic aw_touch,
+    input logic [UTLB_ENTRIES-1:0] install_onehot,
+    input logic fill_prefetch,
+    input logic [PEND_TAGS-1:0] slot_demand,
+    input logic ar_filled,
+    input logic aw_filled,
+    input logic ar_s1_valid,
+    input logic ar_hit_ready,
+    input logic [QUEUE_DEPTH-1:0] ar_queue_valid,
+    input pend_state_e ar_queue_state[QUEUE_DEPTH],
+    input addr_req_t ar_queue_req[QUEUE_DEPTH],
+    input logic aw_s1_valid,
+    input logic aw_hit_ready,
+    input logic aw_unresolved,
+    input logic aw_fits,
+    input logic r_error_valid,
+    input logic r_error_busy,
+    input logic [NUM_IDS-1:0] r_open_bursts
 );
 
   default clocking cb @(posedge clk);
@@ -273,6 +299,82 @@ module kt_utlb_sva
   a_epoch_to_zero :
   assert property ($fell(inv_epoch) |-> !$past(inv_pending[0]))
   else failed("a_epoch_to_zero");
+
+  // Cover points
+
+  // Lookup against an entry written in the same cycle
+  function automatic logic [UTLB_ENTRIES-1:0] page_hits(logic [UTLB_ENTRIES-1:0] valid,
+                                                        entry_t table_entries[UTLB_ENTRIES],
+                                                        logic [VPN_WIDTH-1:0] vpn);
+    for (int i = 0; i < UTLB_ENTRIES; i++) begin
+      page_hits[i] = valid[i] && page_match(table_entries[i].vpn, vpn, table_entries[i].size);
+    end
+  endfunction
+
+  logic [UTLB_ENTRIES-1:0] ar_pages;
+  logic [UTLB_ENTRIES-1:0] aw_pages;
+
+  assign ar_pages = page_hits(entry_valid, entries, ar_vpn);
+  assign aw_pages = page_hits(entry_valid, entries, aw_vpn);
+
+  c_masked_match :
+  cover property ((c_ar_valid && c_ar_ready && (entry_written & ar_pages) != '0) ||
+                  (c_aw_valid && c_aw_ready && (entry_written & aw_pages) != '0));
+
+  c_join_in_fill_cycle :
+  cover property (ar_filled || aw_filled);
+
+  // Reads against older misses
+  logic [QUEUE_DEPTH-1:0] ar_misses;
+  logic [QUEUE_DEPTH-1:0] ar_same_id;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      ar_misses[i] = ar_queue_valid[i] &&
+          (ar_queue_state[i] == STATE_NEED_L2 || ar_queue_state[i] == STATE_WAIT_FILL);
+      ar_same_id[i] = ar_queue_req[i].id == ar_s1_id;
+    end
+  end
+
+  c_hit_under_miss :
+  cover property (ar_direct && (ar_misses & ~ar_same_id) != '0);
+
+  c_hit_behind_own_miss :
+  cover property (ar_s1_valid && ar_hit_ready && (ar_misses & ar_same_id) != '0);
+
+  // W-buffer rule
+  c_write_passes :
+  cover property (aw_direct && aw_unresolved);
+
+  c_write_held_by_wbuf :
+  cover property (aw_s1_valid && aw_hit_ready && !aw_id_busy[aw_s1_id] && aw_unresolved &&
+                  !aw_fits);
+
+  // Prefetch
+  logic [UTLB_ENTRIES-1:0] prefetched;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) prefetched <= '0;
+    else begin
+      for (int i = 0; i < UTLB_ENTRIES; i++) begin
+        if (install_onehot[i]) prefetched[i] <= fill_prefetch && !slot_demand[l2_fill_tag];
+      end
+    end
+  end
+
+  c_prefetch_issued :
+  cover property (l2_req_valid && l2_req_ready && l2_req.prefetch);
+
+  c_prefetch_used :
+  cover property ((ar_touch && (ar_hits & prefetched) != '0) ||
+                  (aw_touch && (aw_hits & prefetched) != '0));
+
+  // Error read burst against open downstream bursts
+  c_error_burst_held :
+  cover property (r_error_valid && !r_error_busy && !r_error_start && r_open_bursts != '0);
+
+  c_error_burst_forced :
+  cover property (r_error_start && r_open_bursts != '0);
 
   // Queue bookkeeping of a simulation-only model
   /* verilator lint_off BLKSEQ */

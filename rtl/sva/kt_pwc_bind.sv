@@ -1,0 +1,8 @@
+// Checker binding for kt_pwc
+bind kt_pwc kt_pwc_sva u_pwc_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s1_hit(pwc.s1_result.hit),
+    .s1_upper(pwc.s1_result.upper),
+    .s2_hit(pwc.s2_result.hit)
+);
