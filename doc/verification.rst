@@ -115,6 +115,127 @@ shipped RTL only (``rtl`` without the bound checkers and macro models). The
 aim is 90% of lines and of branches. The cover points of the test plan are the
 ``cover property`` statements of the bound checkers.
 
+The translation units carry the cover points below, each in the bound checker
+of its unit, and the last column names the unit test that hits it. For
+``tb_utlb`` and ``tb_l2tlb`` we ran each test alone to find the tests that hit
+a point. ``tb_ptw`` and ``tb_ctx`` have no switch to run one test, so for them
+the column names the test written for the case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cover point
+     - Shows
+     - Hit by
+   * - ``c_hit_under_miss`` (kt_utlb)
+     - A read hits and issues while an older read of another ID
+       waits for its L2 answer.
+     - ``hit_under_miss`` of ``tb_utlb``
+   * - ``c_hit_behind_own_miss`` (kt_utlb)
+     - A read hits but is queued behind an older miss of its own
+       ID.
+     - ``hit_under_miss`` of ``tb_utlb``
+   * - ``c_join_in_fill_cycle`` (kt_utlb)
+     - A miss meets its pending page in the cycle the L2 answer
+       arrives and takes that answer.
+     - ``dr02_same_cycle`` of ``tb_utlb``
+   * - ``c_masked_match`` (kt_utlb)
+     - A request is accepted in the cycle an entry matching its
+       page is written, so that entry is masked out of its match.
+     - ``dr02_same_cycle`` of ``tb_utlb``
+   * - ``c_write_passes`` (kt_utlb)
+     - A write hits and issues past an older write still in
+       translation, because the W buffer holds the beats of both.
+     - ``dr01_wbuf``, ``dr02_same_cycle`` of ``tb_utlb``
+   * - ``c_write_held_by_wbuf`` (kt_utlb)
+     - A write hits with its ID free but is queued, because the W
+       buffer cannot hold its beats beside those of the older
+       pending writes.
+     - ``dr01_wbuf`` of ``tb_utlb``
+   * - ``c_prefetch_issued`` (kt_utlb)
+     - The L2 takes a next-page prefetch.
+     - ``prefetch`` of ``tb_utlb``
+   * - ``c_prefetch_used`` (kt_utlb)
+     - A request hits an entry that a prefetch fill installed.
+     - ``prefetch`` of ``tb_utlb``
+   * - ``c_error_burst_held`` (kt_utlb)
+     - The error burst of a faulted read waits while a downstream
+       read burst is open.
+     - ``dr10_interleave`` of ``tb_utlb``
+   * - ``c_error_burst_forced`` (kt_utlb)
+     - The error burst starts at a beat boundary with a downstream
+       burst still open, once the interleaving has lasted 16
+       cycles.
+     - ``dr10_interleave`` of ``tb_utlb``
+   * - ``c_super_hit_sram_off`` (kt_l2tlb)
+     - A lookup hits a superpage entry and neither SRAM bank is
+       enabled.
+     - ``superpage_sram_off`` of ``tb_l2tlb``
+   * - ``c_demand_over_prefetch`` (kt_l2tlb)
+     - A demand lookup is granted while a prefetch lookup waits.
+     - ``round_robin`` of ``tb_l2tlb``
+   * - ``c_install_aged`` (kt_l2tlb)
+     - An install is granted over a waiting demand lookup, which
+       only the age limit allows.
+     - ``age_limit`` of ``tb_l2tlb``
+   * - ``c_inv_aged`` (kt_l2tlb)
+     - An address invalidation read is granted over a waiting
+       demand lookup.
+     - ``age_limit``, ``invalidate_window`` of ``tb_l2tlb``
+   * - ``c_tag_reused`` (kt_l2tlb)
+     - A context tag that is bound to another context is allocated
+       again.
+     - ``context_reuse`` of ``tb_l2tlb``
+   * - ``c_splintered_flash`` (kt_l2tlb)
+     - An address invalidation in a context marked as holding
+       splintered entries becomes a flash clear of that context.
+     - ``splinter_invalidate`` of ``tb_l2tlb``
+   * - ``c_stale_answer_dropped`` (kt_l2tlb)
+     - A stale walk answer without a fault goes to its requesters
+       and is written nowhere.
+     - ``stale_answer`` of ``tb_l2tlb``
+   * - ``c_all_slots_walking`` (kt_ptw)
+     - All eight walk slots are busy.
+     - ``concurrent8`` of ``tb_ptw``
+   * - ``c_walk_attach`` (kt_ptw)
+     - A new miss attaches to a walk in flight.
+     - ``merge`` of ``tb_ptw``
+   * - ``c_speculative_fault_silent`` (kt_ptw)
+     - A prefetch walk with no demand requester ends in a fault,
+       which writes no record.
+     - ``spec_fault_silent`` of ``tb_ptw``
+   * - ``c_stale_leaf_answered`` (kt_ptw)
+     - A walk marked stale answers its requesters with a leaf.
+     - ``inv_stale`` of ``tb_ptw``
+   * - ``c_cold_nested_walk`` (kt_ptw)
+     - A walk ends with a leaf after 15 table reads.
+     - ``cold_nested_15`` of ``tb_ptw``
+   * - ``c_s1_pointer_hit`` (kt_pwc)
+     - A stage-1 lookup hits a pointer to a level-0 table.
+     - ``pwc_hits`` of ``tb_ptw``
+   * - ``c_s1_upper_hit`` (kt_pwc)
+     - A stage-1 lookup hits only a pointer to a level-1 table.
+     - ``pwc_hits`` of ``tb_ptw``
+   * - ``c_s2_leaf_hit`` (kt_pwc)
+     - A stage-2 lookup hits a leaf.
+     - ``pwc_hits`` of ``tb_ptw``
+   * - ``c_replace`` (kt_ctx)
+     - A descriptor answer replaces another stream in a full table.
+     - ``ctx_replacement`` of ``tb_ctx``
+   * - ``c_world_refused`` (kt_ctx)
+     - A miss is answered as not permitted without a read, because
+       its world is off or the stream lies past the table.
+     - ``ctx_no_read_denied`` of ``tb_ctx``
+   * - ``c_stream_not_permitted`` (kt_ctx)
+     - A descriptor read returns a set with V clear for its world.
+     - ``ctx_not_permitted_cached`` of ``tb_ctx``
+
+``verilator_coverage`` counts a cover point once for every checker instance
+path. After a full ``make test`` the points above therefore appear twice, once
+under their unit testbench and once under ``tb_top``, and the top-level tests
+must hit the second copy as well.
+
 Mutants
 -------
 

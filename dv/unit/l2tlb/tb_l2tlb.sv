@@ -1612,6 +1612,70 @@ module tb_l2tlb;
     finish_test();
   endtask
 
+  // An address invalidation read and a walk install, each waiting behind demand lookups on
+  // all four ports, must still get the pipeline while the lookups continue
+  task automatic test_age_limit();
+    ctx_t traffic;
+    ctx_t cleared;
+    ctx_t walked;
+    int ids[$];
+    int miss;
+    int start;
+    int busy_cycles;
+    int lean_cycles;
+    int last_accept;
+    start_test("age_limit");
+    traffic = context_of(1, 4, 4);
+    cleared = context_of(0, 5, 5);
+    walked  = context_of(1, 6, 6);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      expect_walk(port, traffic, page(0, 20, port), "traffic fill");
+    end
+    expect_walk(0, cleared, page(0, 21, 0), "fill of the invalidated page");
+    repeat (4) @(posedge clk);
+
+    walker_next_latency = 30;
+    miss = send(0, walked, page(0, 22, 1));
+    for (int round = 0; round < 60; round++) begin
+      for (int port = 0; port < NUM_PORTS; port++)
+      ids.push_back(send(port, traffic, page(0, 20, port)));
+    end
+    repeat (8) @(posedge clk);
+
+    // Set read under full demand traffic
+    start = cycle;
+    apply(CMD_INV_S1_ADDR, 1'b0, 5, 5, page(0, 21, 0));
+    busy_cycles = 0;
+    lean_cycles = 0;
+    do begin
+      @(negedge clk);
+      if (inv_if.busy) begin
+        busy_cycles++;
+        if (drive_valid == '0) lean_cycles++;
+      end
+    end while (inv_if.busy || cycle <= start + 3);
+    if (busy_cycles > WINDOW_BOUND) fail($sformatf("set read waited %0d cycles", busy_cycles));
+    if (lean_cycles > 0) fail($sformatf("%0d busy cycles without a lookup presented", lean_cycles));
+
+    // Install under the same traffic
+    wait_done(miss);
+    last_accept = 0;
+    foreach (ids[index]) begin
+      wait_done(ids[index]);
+      if (requests[ids[index]].walked) fail("traffic lookup missed");
+      if (requests[ids[index]].accept_cycle > last_accept)
+        last_accept = requests[ids[index]].accept_cycle;
+    end
+    if (!requests[miss].walked) fail("miss did not walk");
+    if (requests[miss].fill_cycle >= last_accept) fail("install waited for the traffic to end");
+    $display("INFO age_limit: set read busy %0d cycles, walk answer to fill %0d cycles",
+             busy_cycles, requests[miss].fill_cycle - answers[requests[miss].answer].accept_cycle);
+
+    expect_walk(1, cleared, page(0, 21, 0), "invalidated page");
+    expect_hit(2, walked, page(0, 22, 1), "page installed under traffic");
+    finish_test();
+  endtask
+
   // Run
   initial begin
     string only;
@@ -1652,6 +1716,7 @@ module tb_l2tlb;
     if (only == "" || only == "context_thrash") test_context_thrash();
     if (only == "" || only == "reset_traffic") test_reset_traffic();
     if (only == "" || only == "random") test_random();
+    if (only == "" || only == "age_limit") test_age_limit();
     $finish;
   end
 endmodule
