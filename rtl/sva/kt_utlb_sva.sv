@@ -122,7 +122,8 @@ module kt_utlb_sva
     input addr_req_t ar_queue_req[QUEUE_DEPTH],
     input logic aw_s1_valid,
     input logic aw_hit_ready,
-    input logic aw_unresolved,
+    input logic [QUEUE_DEPTH-1:0] aw_queue_valid,
+    input pend_state_e aw_queue_state[QUEUE_DEPTH],
     input logic aw_fits,
     input logic r_error_valid,
     input logic r_error_busy,
@@ -324,16 +325,23 @@ module kt_utlb_sva
   c_join_in_fill_cycle :
   cover property (ar_filled || aw_filled);
 
-  // Reads against older misses
+  // Order against older requests still in translation
+  function automatic logic [QUEUE_DEPTH-1:0] translating(logic [QUEUE_DEPTH-1:0] valid,
+                                                         pend_state_e state[QUEUE_DEPTH]);
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      translating[i] = valid[i] && (state[i] == STATE_WAIT_DESC || state[i] == STATE_NEED_L2 ||
+                                    state[i] == STATE_WAIT_FILL);
+    end
+  endfunction
+
   logic [QUEUE_DEPTH-1:0] ar_misses;
   logic [QUEUE_DEPTH-1:0] ar_same_id;
+  logic [QUEUE_DEPTH-1:0] aw_misses;
 
   always_comb begin
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      ar_misses[i] = ar_queue_valid[i] &&
-          (ar_queue_state[i] == STATE_NEED_L2 || ar_queue_state[i] == STATE_WAIT_FILL);
-      ar_same_id[i] = ar_queue_req[i].id == ar_s1_id;
-    end
+    ar_misses = translating(ar_queue_valid, ar_queue_state);
+    aw_misses = translating(aw_queue_valid, aw_queue_state);
+    for (int i = 0; i < QUEUE_DEPTH; i++) ar_same_id[i] = ar_queue_req[i].id == ar_s1_id;
   end
 
   c_hit_under_miss :
@@ -344,10 +352,10 @@ module kt_utlb_sva
 
   // W-buffer rule
   c_write_passes :
-  cover property (aw_direct && aw_unresolved);
+  cover property (aw_direct && aw_misses != '0);
 
   c_write_held_by_wbuf :
-  cover property (aw_s1_valid && aw_hit_ready && !aw_id_busy[aw_s1_id] && aw_unresolved &&
+  cover property (aw_s1_valid && aw_hit_ready && !aw_id_busy[aw_s1_id] && aw_misses != '0 &&
                   !aw_fits);
 
   // Prefetch
