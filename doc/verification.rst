@@ -231,10 +231,14 @@ the column names the test written for the case.
      - A descriptor read returns a set with V clear for its world.
      - ``ctx_not_permitted_cached`` of ``tb_ctx``
 
+With ``make JOBS=2 TESTS="tb_utlb tb_l2tlb tb_ptw tb_ctx" test`` followed by
+``make coverage``, all 28 of these points are hit.
+
 ``verilator_coverage`` counts a cover point once for every checker instance
 path. After a full ``make test`` the points above therefore appear twice, once
 under their unit testbench and once under ``tb_top``, and the top-level tests
-must hit the second copy as well.
+must hit the second copy as well. The ``tb_top`` copies of these 28 points
+have not been measured yet.
 
 Mutants
 -------
