@@ -108,9 +108,10 @@ release, and the case is in the test plan for that part.
      - high
      - Prefetch distance of 1 to 7 from the descriptor, and the raster trace
        uses 2 MiB stage-2 pages.
-     - ``raster_trace`` (top, measured with PFDIST 2), and ``raster_4k_s1``
-       and ``raster_4k_s2`` (4 KiB frame buffers with PFDIST 2 and 5,
-       reported without a target)
+     - ``raster_trace`` (top, measured with PFDIST 2 over CTU rows 3 to 5),
+       and ``raster_4k_s1`` and ``raster_4k_s2`` (4 KiB frame buffers with
+       PFDIST 2 over rows 3 and 4 and PFDIST 5 over row 3, reported without
+       a target)
    * - DR-12
      - The L2 stages were counted from cycle 0, so an L2 hit took 8 cycles
        and any conflict made it 9.
@@ -132,9 +133,9 @@ release, and the case is in the test plan for that part.
      - medium
      - No change. The trace uses 2 MiB stage-2 pages and the 4 KiB variant
        is reported as a limit of the walker.
-     - ``raster_4k_s2`` (top, measured and reported as a known limit of the
-       walker). The trace drives port 0 only, so four ports streaming
-       together are not run
+     - ``raster_4k_s2`` (top, measured over one CTU row and reported as a
+       known limit of the walker). The trace drives port 0 only, so four
+       ports streaming together are not run
    * - DR-15
      - Cycle 1 of the micro-TLB held the descriptor select, the context
        compare, a 32:1 select and the checks, about 2.25 ns of 2.35.

@@ -73,6 +73,15 @@ Test                       Stimulus and checks
 The testbench never stops ``clk`` while the instance is stopped, so QACTIVE
 is checked with the clock running.
 
+The performance targets are measured by ``raster_trace``, which drives the
+raster decode trace into port 0, and by its two 4 KiB variants
+``raster_4k_s1`` and ``raster_4k_s2``. They print the figures as ``MEASURE``
+lines, and their ``INFO`` lines break misses and stall cycles down by
+direction and by stream, give the stall cycles of the cold start, and show
+the first misses and the worst miss of each stream with their addresses and
+cycles. The trace, the definitions of a hit, an address cycle and a stall
+cycle, and the results are in the Measured results section of the README.
+
 The hardest units also have testbenches of their own in ``dv/unit``. Every
 testbench runs with its bound checkers (``rtl/sva``) on, from random initial
 state, and has a cycle watchdog.

@@ -1,7 +1,8 @@
-// Counts the enables of one fakeram7_128x64 into its bank
+// Enable counter bound to every fakeram7_128x64
 module tb_sram_counter (
     input logic clk,
-    input logic ce_in
+    input logic ce_in,
+    input logic we_in
 );
   string bank;
 
@@ -11,6 +12,6 @@ module tb_sram_counter (
   end
 
   always @(posedge clk) begin
-    if (ce_in === 1'b1) tb_sram_pkg::enable(bank, $time);
+    if (ce_in === 1'b1) tb_sram_pkg::enable(bank, $time, we_in === 1'b1);
   end
 endmodule

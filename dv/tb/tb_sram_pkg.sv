@@ -1,30 +1,39 @@
-// Enables of the L2 way macros, counted once per bank and cycle
+// Enables of the L2 way macros, per macro and per bank
 package tb_sram_pkg;
 
+  longint unsigned macro_enables = 0;
   longint unsigned bank_enables = 0;
+  longint unsigned bank_write_enables = 0;
   longint unsigned last_enable[string];
+  longint unsigned last_write[string];
   int unsigned macros_in_bank[string];
 
-  // The macros sit at <L2>.g_bank[b].u_bank.g_way[w].u_ram followed by two levels inside the RAM
-  // wrapper, so the macro's path without its last two levels names a way, not a bank. We take
-  // the path without its last four levels, and the counter sits one level below the macro.
+  // A macro sits at <L2>.g_bank[b].u_bank.g_way[w].u_ram.g_macro.u_macro, so its bank is the
+  // path up to the g_bank scope. A path without one is a bank of its own, and the test's check
+  // of two banks of four macros then fails.
   function automatic string bank_of(string counter_path);
-    int levels;
-    levels = 0;
-    for (int i = counter_path.len() - 1; i > 0; i--) begin
-      if (counter_path[i] == ".") begin
-        levels++;
-        if (levels == 5) return counter_path.substr(0, i - 1);
+    for (int i = 0; i + 7 <= counter_path.len(); i++) begin
+      if (counter_path.substr(i, i + 6) == "g_bank[") begin
+        for (int j = i + 7; j < counter_path.len(); j++) begin
+          if (counter_path[j] == "]") return counter_path.substr(0, j);
+        end
       end
     end
     return counter_path;
   endfunction
 
-  // Macros of one bank share a clock, so simulation time tells their cycles apart
-  function automatic void enable(string bank, longint unsigned now);
-    if (last_enable.exists(bank) && last_enable[bank] == now) return;
-    last_enable[bank] = now;
-    bank_enables++;
+  // The macros of a bank share a clock, so the time of an enable names its cycle. A cycle in
+  // which any macro of a bank writes also counts as a write of that bank.
+  function automatic void enable(string bank, longint unsigned now, bit write);
+    macro_enables++;
+    if (!last_enable.exists(bank) || last_enable[bank] != now) begin
+      last_enable[bank] = now;
+      bank_enables++;
+    end
+    if (write && (!last_write.exists(bank) || last_write[bank] != now)) begin
+      last_write[bank] = now;
+      bank_write_enables++;
+    end
   endfunction
 
 endpackage
