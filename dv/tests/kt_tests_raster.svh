@@ -70,10 +70,10 @@ localparam bit [40:0] RASTER_2M = 41'h20_0000;
 // 4K HDR at 2 bytes per pixel (10-bit samples in 16-bit words), bitstream at 40 Mbit/s and 60
 // frames/s, from cold caches. The run starts at CTU row 3 (line 192), so that the first 2 MiB
 // boundary of every frame (line 273) falls inside it. A CTU row takes about 64,000 cycles on
-// 2 MiB frame pages and up to three times that on 4 KiB pages, and the testbench simulates about
-// 2,500 cycles per second of one core, so each test runs as many rows as stay well inside the
-// 300-second limit of a test under a loaded CI machine. +raster_rows and +raster_first_row
-// change the run.
+// 2 MiB frame pages and up to four times that on 4 KiB pages, and the testbench simulates 2,400
+// to 3,500 cycles per second of one core, so each test runs as many rows as stay well inside the
+// 300-second limit of a test on a loaded machine. +raster_rows and +raster_first_row change the
+// run.
 function automatic raster_config_t raster_default(int unsigned rows);
   raster_config_t trace;
   trace.width = 3840;

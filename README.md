@@ -105,8 +105,8 @@ memories answer after 250 cycles. Every run starts from cold caches at CTU
 row 3 (line 192), so that each frame crosses its first 2 MiB boundary
 (line 273). `raster_trace` runs CTU rows 3 to 5 (lines 192 to 383),
 `raster_4k_s1` rows 3 and 4, and `raster_4k_s2` row 3 alone. A CTU row takes
-about 64,000 cycles on 2 MiB frame pages and up to three times as many on
-4 KiB pages, and the top-level testbench simulates about 2,500 to 3,000
+about 64,000 cycles on 2 MiB frame pages and up to four times as many on
+4 KiB pages, and the top-level testbench simulates about 2,400 to 3,500
 cycles per second on one core, so longer runs would not stay well inside the
 300-second limit of a test on a loaded machine. Stage 2 maps the guest, page
 tables included, with 2 MiB pages. The descriptor asks for PFDIST 2, because
