@@ -166,8 +166,9 @@ built yet, with its reason.
   about 5 cycles after its handshake instead of 2, hit or not, until the
   writes pause at the end of the row. At the trace rate the client's W
   channel is busy every cycle, so its beats stay behind their AWs once they
-  have been held. Reads on known pages hit in 2 cycles, and row 5 has no
-  miss. `raster_trace` is listed in `dv/tests/known_issues.list`.
+  have been held. Reads miss only in the cold start and at the 2 MiB
+  boundaries, and row 5 has no miss at all. `raster_trace` is listed in
+  `dv/tests/known_issues.list`.
 - The cold start (descriptor read and the first nested walk) stalls port 0
   for 1,820 cycles before the first translation is valid downstream, 1.4% of
   the address cycles of `raster_trace`. It is part of the measured figure.
