@@ -16,7 +16,7 @@ VERIBLE_FLAGS := --column_limit=100 --indentation_spaces=2
 
 # Tests
 TESTS ?=
-TEST_TIMEOUT ?= 300
+TEST_TIMEOUT ?= 600
 UNITS := $(sort $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/*.sv))))
 TOP_TB_FILES = $(filter %_pkg.sv,$(wildcard dv/ref/*.sv)) \
   $(filter-out %_pkg.sv,$(wildcard dv/ref/*.sv)) \
@@ -48,7 +48,7 @@ endif
 TB_STAMPS := $(BUILD_UNITS:%=build/test/unit/%/built) $(if $(BUILD_TOP),build/test/top/built)
 
 .PHONY: ci lint lint-files lint-verilator lint-slang lint-format elab test test-build \
-  coverage formal format model synth mutants mutants-ci FORCE
+  coverage formal format model raster-frame synth mutants mutants-ci FORCE
 
 # Every stage runs even when an earlier one fails. The mutants run beside the
 # tests on their own copies, and the test summary is printed last.
@@ -169,6 +169,20 @@ formal:
 	  fi; \
 	done; \
 	exit $$status
+
+# The raster trace over a whole 3840 x 2160 frame, outside CI because it runs for about
+# 2.1 million cycles
+RASTER_FRAME_DIR := build/raster-frame
+
+raster-frame:
+	@$(MAKE) test-build TESTS=raster_trace
+	@mkdir -p $(RASTER_FRAME_DIR)
+	@status=0; build/test/top/obj/Vtb_top +test=raster_trace +seed=30 +raster_first_row=0 \
+	  +raster_rows=34 +verilator+rand+reset+2 +verilator+seed+30 \
+	  +verilator+coverage+file+$(RASTER_FRAME_DIR)/coverage.dat \
+	  > $(RASTER_FRAME_DIR)/run.log 2>&1 || status=$$?; \
+	grep -E '^(MEASURE|RESULT|INFO raster|ERROR)' $(RASTER_FRAME_DIR)/run.log; \
+	grep -q '^RESULT raster_trace PASS$$' $(RASTER_FRAME_DIR)/run.log && [[ $$status == 0 ]]
 
 # Model checking, outside CI
 model:

@@ -72,8 +72,8 @@ localparam bit [40:0] RASTER_2M = 41'h20_0000;
 // boundary of every frame (line 273) falls inside it. A CTU row takes about 64,000 cycles on
 // 2 MiB frame pages and up to four times that on 4 KiB pages, and the testbench simulates 2,400
 // to 3,500 cycles per second of one core, so each test runs as many rows as stay well inside the
-// 300-second limit of a test on a loaded machine. +raster_rows and +raster_first_row change the
-// run.
+// time limit of a test on a loaded machine. +raster_rows and +raster_first_row change the run, and
+// make raster-frame uses them to run the whole frame.
 function automatic raster_config_t raster_default(int unsigned rows);
   raster_config_t trace;
   trace.width = 3840;

@@ -63,6 +63,7 @@ The ports, registers and memory formats are specified in
 | `make coverage` | Line, branch and cover-point coverage of the RTL from the last `make test` |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv` against its test, on copies |
 | `make model` | The rumur models of the ring and the invalidation pipeline (outside CI) |
+| `make raster-frame` | The raster decode trace over a whole frame, with its figures (outside CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 425 MHz (outside CI) |
 
 The tools are Verilator 5, slang, Verible, Yosys with `read_slang`,
@@ -108,7 +109,8 @@ row 3 (line 192), so that each frame crosses its first 2 MiB boundary
 about 64,000 cycles on 2 MiB frame pages and up to four times as many on
 4 KiB pages, and the top-level testbench simulates about 2,400 to 3,500
 cycles per second on one core, so longer runs would not stay well inside the
-300-second limit of a test on a loaded machine. Stage 2 maps the guest, page
+time limit of a test on a loaded machine. `make raster-frame` runs the same
+trace over the whole frame (CTU rows 0 to 33, about 2.1 million cycles). Stage 2 maps the guest, page
 tables included, with 2 MiB pages. The descriptor asks for PFDIST 2, because
 a 4 KiB page at the trace rate lasts 256 cycles and a prefetch walk over
 2 MiB stage-2 pages takes about 270. The variant with 4 KiB stage-2 pages
