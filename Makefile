@@ -174,24 +174,44 @@ formal:
 model:
 	$(MAKE) -C dv/model
 
-# Synthesis and timing on ASAP7, outside CI
-SYNTH_DIR := build/synth
-ORFS = $(MAKE) -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYNTH_DIR) KT_F=$(CURDIR)/$(KT_F)
+# Synthesis and timing on ASAP7, outside CI. SYNTH_TOP names a unit to
+# synthesize alone (for example SYNTH_TOP=kt_l2tlb), timed with syn/unit.sdc.
+# The stock flow names the netlist and its SDC as two targets of one Yosys
+# rule, so a parallel make starts two Yosys runs on the same files. We run the
+# flow serially and let Yosys use SYNTH_THREADS threads instead.
+SYNTH_TOP ?= kt_top
+SYNTH_THREADS ?= 3
+ifeq ($(SYNTH_TOP),kt_top)
+  SYNTH_DIR := build/synth
+  SYNTH_SDC := syn/constraints.sdc
+else
+  SYNTH_DIR := build/synth_$(SYNTH_TOP)
+  SYNTH_SDC := syn/unit.sdc
+endif
+SYNTH_RESULTS = $(SYNTH_DIR)/results/asap7/$(SYNTH_TOP)/base
+ORFS = YOSYS_MAX_THREADS=$(SYNTH_THREADS) $(MAKE) -j1 -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYNTH_DIR) KT_F=$(CURDIR)/$(KT_F) \
+  KT_TOP=$(SYNTH_TOP)
 
+# The way macros sit in the L2, so only kt_top and kt_l2tlb have them
 synth:
 	@test -n "$${FLOW_HOME:-}" || { echo "SYNTH FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
 	$(ORFS) synth
 	@$(ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p' > $(SYNTH_DIR)/lib_files.txt
-	@cp $(SYNTH_DIR)/reports/asap7/kt_top/base/synth_stat.txt $(SYNTH_DIR)/cells.txt
-	@grep -q 'design hierarchy' $(SYNTH_DIR)/cells.txt || \
+	@cp $(SYNTH_DIR)/reports/asap7/$(SYNTH_TOP)/base/synth_stat.txt $(SYNTH_DIR)/cells.txt
+	@[ "$(SYNTH_TOP)" != kt_top ] || grep -q 'design hierarchy' $(SYNTH_DIR)/cells.txt || \
 	  { echo "SYNTH no hierarchy section in synth_stat.txt"; exit 1; }
-	@status=0; cd $(SYNTH_DIR) && LIB_FILES="$$(cat lib_files.txt)" \
-	  NETLIST=results/asap7/kt_top/base/1_2_yosys.v SDC=$(CURDIR)/syn/constraints.sdc \
+	@status=0; cd $(SYNTH_DIR) && LIB_FILES="$$(cat lib_files.txt)" TOP=$(SYNTH_TOP) \
+	  MACROS=$(if $(filter kt_top kt_l2tlb,$(SYNTH_TOP)),8,0) \
+	  NETLIST=$(CURDIR)/$(SYNTH_RESULTS)/1_2_yosys.v SDC=$(CURDIR)/$(SYNTH_SDC) \
 	  sta -no_init -no_splash -exit $(CURDIR)/syn/timing.tcl > timing.txt 2>&1 || status=$$?; \
-	awk '/Count including submodules/ { blocks++ } \
-	  blocks == 1 && NF == 3 && $$1 ~ /^[0-9]+$$/ { print "SYNTH cells", $$1, "area", $$2, $$3 }' cells.txt; \
+	if grep -q 'design hierarchy' cells.txt; then \
+	  awk '/Count including submodules/ { blocks++ } \
+	    blocks == 1 && NF == 3 && $$1 ~ /^[0-9]+$$/ { print "SYNTH cells", $$1, "area", $$2, $$3 }' cells.txt; \
+	else \
+	  awk 'NF == 3 && $$3 == "cells" { print "SYNTH cells", $$1, "area", $$2; exit }' cells.txt; \
+	fi; \
 	grep '^SYNTH' timing.txt || true; \
 	echo "Reports: $(SYNTH_DIR)/cells.txt, $(SYNTH_DIR)/timing.txt"; \
 	exit $$status

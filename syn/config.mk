@@ -2,18 +2,27 @@
 KT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 KT_F ?= $(KT_ROOT)/rtl/kt.f
 
+KT_TOP ?= kt_top
+
 export PLATFORM = asap7
-export DESIGN_NAME = kt_top
-export DESIGN_NICKNAME = kt_top
+export DESIGN_NAME = $(KT_TOP)
+export DESIGN_NICKNAME = $(KT_TOP)
 
 export VERILOG_FILES = $(addprefix $(KT_ROOT)/,$(shell sed -n '/^[^/+-].*\.sv$$/p' $(KT_F)))
-export SDC_FILE = $(KT_ROOT)/syn/constraints.sdc
+ifeq ($(KT_TOP),kt_top)
+  export SDC_FILE = $(KT_ROOT)/syn/constraints.sdc
+else
+  export SDC_FILE = $(KT_ROOT)/syn/unit.sdc
+endif
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE =
+
+# A unit synthesized alone has interface ports, which become flat ports
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 
 # The superpage array, the L2 metadata and the micro-TLB entry and write-data
 # arrays are flops by design, because they are searched in parallel or flash

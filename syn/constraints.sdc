@@ -1,6 +1,7 @@
 # Keene-TLB timing at 425 MHz, in ASAP7 units (ps)
-set period 2350
-create_clock -name clk -period $period [get_ports clk]
+# The stock flow reads clk_period by name to set the ABC delay target
+set clk_period 2350
+create_clock -name clk -period $clk_period [get_ports clk]
 
 # Port groups: patterns, then input and output delay as a share of the period,
 # maximum before minimum
@@ -25,12 +26,12 @@ foreach {group patterns input_share output_share} $port_groups {
     if {[get_property $port direction] eq "input"} { lappend inputs $port } else { lappend outputs $port }
   }
   if {[llength $inputs]} {
-    set_input_delay -max [expr {[lindex $input_share 0] * $period}] -clock clk $inputs
-    set_input_delay -min [expr {[lindex $input_share 1] * $period}] -clock clk $inputs
+    set_input_delay -max [expr {[lindex $input_share 0] * $clk_period}] -clock clk $inputs
+    set_input_delay -min [expr {[lindex $input_share 1] * $clk_period}] -clock clk $inputs
   }
   if {[llength $outputs]} {
-    set_output_delay -max [expr {[lindex $output_share 0] * $period}] -clock clk $outputs
-    set_output_delay -min [expr {[lindex $output_share 1] * $period}] -clock clk $outputs
+    set_output_delay -max [expr {[lindex $output_share 0] * $clk_period}] -clock clk $outputs
+    set_output_delay -min [expr {[lindex $output_share 1] * $clk_period}] -clock clk $outputs
   }
 }
 

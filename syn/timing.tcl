@@ -1,7 +1,12 @@
 # Slow-corner timing of the synthesized netlist, with a summary per unit
 foreach lib $::env(LIB_FILES) { read_liberty $lib }
+set top kt_top
+if {[info exists ::env(TOP)]} { set top $::env(TOP) }
+set expected_macros 8
+if {[info exists ::env(MACROS)]} { set expected_macros $::env(MACROS) }
+
 read_verilog $::env(NETLIST)
-link_design kt_top
+link_design $top
 read_sdc $::env(SDC)
 
 report_units
@@ -50,7 +55,7 @@ puts "SYNTH check_setup clean: one clock, no loop, every endpoint constrained ex
 
 # The L2 holds two banks of four way macros
 set macros [llength [get_cells -hierarchical -quiet -filter "ref_name == fakeram7_128x64"]]
-puts "SYNTH macros fakeram7_128x64: $macros (8 expected)"
+puts "SYNTH macros fakeram7_128x64: $macros ($expected_macros expected)"
 
 # Worst endpoint per unit instance, keyed by the path up to the first u_ instance
 # (u_l2tlb, g_port[2].u_utlb)
@@ -59,7 +64,7 @@ set paths [find_timing_paths -path_delay max -group_path_count 10000000 \
   -endpoint_path_count 1 -unique_paths_to_endpoint]
 foreach path $paths {
   set name [get_full_name [get_property $path endpoint]]
-  set unit "top"
+  set unit $top
   if {[regexp -indices {(?:^|[./])u_[A-Za-z0-9_]+} $name match]} {
     set unit [string range $name 0 [lindex $match 1]]
   }
@@ -98,11 +103,21 @@ foreach unit [lsort [dict keys $worst]] {
 }
 puts [join $summary "\n"]
 
+# A unit run budgets its ports without their neighbours, so we give the worst
+# flop-to-flop path apart from the port paths
+set internal [find_timing_paths -path_delay max \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+if {[llength $internal]} {
+  set path [lindex $internal 0]
+  puts [format "SYNTH worst flop-to-flop slack %.1f ps, %s to %s" [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+
 set wns [sta::worst_slack -max]
 set tns [sta::total_negative_slack -max]
 puts [format "SYNTH WNS %.1f ps, TNS %.1f ps" $wns $tns]
-if {$macros != 8} {
-  puts "SYNTH failed: $macros way macros instead of 8"
+if {$macros != $expected_macros} {
+  puts "SYNTH failed: $macros way macros instead of $expected_macros"
   exit 1
 }
 if {$wns < 0} {
