@@ -43,6 +43,10 @@ foreach port [concat [all_inputs] [all_outputs]] {
   }
 }
 
+# node_id is a strap that is tied at integration and never changes while the
+# instance is out of reset, so no path from it is timed.
+set_false_path -from [get_ports node_id]
+
 # The reset net is not buffered until placement, so its fan-out delay before
 # then means nothing. We cut it unless the layout run asks for reset timing.
 if {![info exists ::env(KT_TIME_RESET)]} {

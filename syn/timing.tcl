@@ -14,7 +14,7 @@ set period [get_property [get_clocks clk] period]
 puts [format "SYNTH clock clk period %.0f ps (%.1f MHz)" $period [expr {1.0e6 / $period}]]
 
 # Setup checks must come back empty before any figure is trusted. A ready output that
-# follows rst_n alone (apb_pready, t_rready, t_bready) is cut with the reset net, so
+# follows rst_n alone (t_rready, t_bready) is cut with the reset net, so
 # check_setup lists it as unconstrained. We accept exactly those and fail on any other.
 with_output_to_variable setup_problems {
   check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -loops -generated_clocks

@@ -89,7 +89,8 @@ once.
 | Raster trace, 4 KiB pages at both stages: hit rate, SRAM enables, stalls | none | 21.2%, 2.37 or less, 91.3% | `make test` (raster_4k_s2) |
 | Four first translations of uncached streams on four ports, stages off, 250-cycle memory | within L + 32 cycles | 277 cycles, bound 283 (L = 251) | `make test` (desc_overlap) |
 | Secure-world flush with both queues full and ring traffic, normal entries kept | within 32 cycles | no secure entry used by the earliest probe, 2 cycles after the write, and no normal entry lost | `make test` (secure_flush_target, dr13_queued_flush, dr21_flush_stopped_ring) |
-| Clock on ASAP7, slow corner, before placement | 425 MHz | not rerun on this design (see Synthesis) | `make synth` |
+| Clock on ASAP7, slow corner, before placement | 425 MHz | missed, worst slack -303.9 ps (see Synthesis) | `make synth` |
+| Cells of the full-size design, with the way macros | none | 701,330 and 8 `fakeram7_128x64` | `make synth` |
 | Line, branch and cover-point coverage of the RTL | 90% of lines and branches, every cover point | lines 100.0% (1,451), branches 97.1% (4,357 of 4,485), cover points 38 of 40 | `make coverage` |
 | Ring and pipeline models | pass | pass, 6,186,383 and 51,164 states | `make model` |
 
@@ -118,26 +119,59 @@ the 2-cycle hit latency. Downstream READY is always high in this test.
 ## Synthesis
 
 `make synth` synthesizes the full-size design with the stock ASAP7 flow
-(slang front end, hierarchical, no ABC) and times it with OpenSTA at 2.35 ns
-against the slow-corner library, data pins only, before placement. It has not
-been run to completion on this release, which adds kt_inv, its ring node and
-kt_power and restructures the micro-TLB's pending queues. On the previous
-release, without those, it gave 707,976 cells and the eight
-`fakeram7_128x64` way macros, with no negative slack (worst +464 ps). The
-worst path per unit of that run:
+(slang front end, hierarchical) and times the netlist with OpenSTA at 2.35 ns
+against the slow-corner library, data pins only, before placement. Yosys keeps
+every module above the platform's keep size (1,000 NAND2 equivalents) as a
+module of its own, so the cell report is per unit. Note that `-noabc` only
+removes the generic ABC pass of Yosys's `synth`. The flow's own ABC step still
+maps every kept module onto the ASAP7 cells, with the clock period as its delay
+target, and the log shows it as "Extracting gate netlist ... Executed ABC" once
+per module. The flow runs as a serial make, because the stock Makefile starts
+two Yosys runs on the same files under `make -j`, and Yosys uses at most
+`SYNTH_THREADS` threads (3 by default). A run took 57 minutes of Yosys on a
+shared 8-core machine and peaked at 1.5 GB.
 
-| Unit | Cells | Worst slack | Logic levels |
-|---|---|---|---|
-| kt_utlb (each of four) | about 114,000 | +505 ps | 36 |
-| kt_l2tlb | 134,300 | +572 ps | 38 |
-| kt_ptw with kt_pwc | 75,500 | +1,143 ps | 24 |
-| kt_ctx | 24,200 | +1,087 ps | 26 |
-| kt_regs | 2,300 | +930 ps | 11 |
-| kt_fault | 9,800 | +1,318 ps | 8 |
+`make synth SYNTH_TOP=<unit>` synthesizes one unit alone with
+`syn/unit.sdc`, which gives every port 30% of the period on each side because
+the neighbours are absent. Such a run is only a quick check of the unit's own
+flop-to-flop paths, and the figures below all come from the full design.
 
-Placement, routing, the fast corner and hold have not been run, and the cell
-count is far above what one layout run handles, so `make pnr` will need
-reduced sizes or unit-by-unit runs.
+We ran `make synth` on this release's RTL. It gave 701,330 cells with the
+eight `fakeram7_128x64` way macros, no latch other than the enable latches of
+the seven clock gates, and no undriven, multiply driven or looped net in
+Yosys's check. Timing fails: the worst slack is -303.9 ps (total -365,550 ps)
+with the `node_id` strap cut as a static input, and -960.6 ps before that cut.
+The strap figure was timed again on the same netlist after the exception was
+added to `syn/constraints.sdc`.
+
+| Unit | Cells | Worst slack | Logic levels | Worst path |
+|---|---|---|---|---|
+| kt_utlb, port 0 to 3 | 107,890 to 109,232 each | -225.3 to -303.9 ps | 48 to 50 | ring origin table to the write pending queue |
+| kt_l2tlb | 134,231 | -33.1 ps | 42 | ring origin table to the superpage LRU bits |
+| kt_power | in the top level | +256.1 ps | 4 | `t_bvalid` to a clock-gate enable latch |
+| kt_top glue | 5,682 | +183.2 ps | 5 | `ring_out_ack` to `qactive` |
+| kt_ctx | 24,257 | +517.8 ps | 30 | ring origin table to a fetch stale flag |
+| kt_ptw with kt_pwc | 78,383 | +546.4 ps | 27 | ring origin table to the walk slot table |
+| kt_inv | 6,958 in its queues | +759.2 ps | 14 | `apb_pprot[1]` to the command input register |
+| kt_regs | 2,567 | +931.4 ps | 10 | `apb_paddr[2]` to a world register |
+| kt_inv_ring | 4,326 | +1,206.0 ps | 21 | origin table to its sequence counter |
+| kt_fault | 9,784 | +1,320.5 ps | 8 | `t_bid[2]` to the secure producer index |
+
+The micro-TLB counts cover its kept modules, and its own glue, kt_inv's
+command logic and drain, and kt_power are flattened into the top level's
+5,682 cells. Every failing path is the invalidation broadcast. A ring arrival
+or the origin table decides within the cycle whether kt_inv takes an arrival or
+sends a local command, and kt_inv turns that into the `apply` pulse that every
+unit reads in the same cycle. That net reaches about 990 ps (337 ps of it is
+the unbuffered fan-out before placement), kt_ctx marks its descriptor answer
+stale from it by 1,390 ps, and the micro-TLB carries that answer through its
+read pipe, page table and write pending queue. The fix we propose is to
+register `apply`, its command and the drain start in kt_inv, so that every
+apply and every epoch step moves one cycle later together. It changes the
+cycle-level behaviour of the invalidation pipeline and has not been made.
+
+Placement, routing, the fast corner and hold have not been run (see known
+issues).
 
 ## Known issues
 
@@ -160,10 +194,21 @@ built yet, with its reason.
   target.
 - The raster and SRAM figures come from a build that counted SRAM enables per
   way macro rather than per bank, so they are upper bounds.
-- `make synth` has not been rerun on this release (see Synthesis), so neither
-  the 425 MHz figure nor the cell counts cover kt_inv, kt_power or the new
-  pending queues. The micro-TLB stays close to its earlier size, because each
-  pending entry still holds the request's descriptor set.
+- `make synth` misses 425 MHz at the slow corner by 303.9 ps (see
+  Synthesis). Every failing path runs from the ring node through kt_inv's
+  same-cycle `apply` broadcast into kt_l2tlb and the micro-TLBs. The proposed
+  register stage on the broadcast in kt_inv has not been made.
+- The micro-TLB stays close to its earlier size of about 114,000 cells, with
+  107,890 to 109,232 cells per instance in `make synth`, because each pending
+  entry still holds the request's descriptor set.
+- There is no `make pnr` target yet. `syn/config.mk` holds the floorplan
+  settings and both corners, and `syn/constraints.sdc` gives every port
+  separate minimum and maximum delays, but nothing runs placement and routing
+  or checks routed nets, DRC, or setup and hold at the slow and fast corners.
+  There is no gate-level test of the netlist in Icarus from X either. The sizes
+  are constants of kt_pkg, so a reduced-size layout needs a package variant,
+  and a unit-by-unit layout needs port budgets per unit rather than the flat
+  ones of `syn/unit.sdc`.
 - The secure-flush measurement bounds the clear time by its earliest probe,
   2 cycles after the write, rather than giving the exact cycle.
 - Two of the 40 cover points are not hit in `make coverage` (see
