@@ -12,7 +12,11 @@ set_input_delay -min [expr {0.05 * $clk_period}] -clock clk $inputs
 set_output_delay -max [expr {0.30 * $clk_period}] -clock clk $outputs
 set_output_delay -min [expr {0.05 * $clk_period}] -clock clk $outputs
 
-# Reset is cut as in the full design
+# The node_id strap and the reset are cut as in the full design
+set strap [get_ports -quiet node_id]
+if {[llength $strap]} {
+  set_false_path -from $strap
+}
 if {![info exists ::env(KT_TIME_RESET)]} {
   set_false_path -from [get_ports rst_n]
 }

@@ -136,13 +136,14 @@ shared 8-core machine and peaked at 1.5 GB.
 the neighbours are absent. Such a run is only a quick check of the unit's own
 flop-to-flop paths, and the figures below all come from the full design.
 
-We ran `make synth` on this release's RTL. It gave 701,330 cells with the
-eight `fakeram7_128x64` way macros, no latch other than the enable latches of
-the seven clock gates, and no undriven, multiply driven or looped net in
-Yosys's check. Timing fails: the worst slack is -303.9 ps (total -365,550 ps)
-with the `node_id` strap cut as a static input, and -960.6 ps before that cut.
-The strap figure was timed again on the same netlist after the exception was
-added to `syn/constraints.sdc`.
+We ran `make synth` on this release's full-size RTL, kt_inv, its ring node and
+kt_power included. It gave 701,330 cells with the eight `fakeram7_128x64` way
+macros, no latch other than the enable latches of the seven clock gates, and
+no undriven, multiply driven or looped net in Yosys's check. Timing is not
+met. The worst slack is -303.9 ps (total -365,550 ps) with the `node_id` strap
+cut as a static input, and -960.6 ps before that cut. The strap figure was
+timed again on the same netlist after the exception was added to
+`syn/constraints.sdc`.
 
 | Unit | Cells | Worst slack | Logic levels | Worst path |
 |---|---|---|---|---|
@@ -155,7 +156,7 @@ added to `syn/constraints.sdc`.
 | kt_inv | 6,958 in its queues | +759.2 ps | 14 | `apb_pprot[1]` to the command input register |
 | kt_regs | 2,567 | +931.4 ps | 10 | `apb_paddr[2]` to a world register |
 | kt_inv_ring | 4,326 | +1,206.0 ps | 21 | origin table to its sequence counter |
-| kt_fault | 9,784 | +1,320.5 ps | 8 | `t_bid[2]` to the secure producer index |
+| kt_fault | 9,784 | +1,320.5 ps | 8 | `t_bid[2]` to a fault queue producer index |
 
 The micro-TLB counts cover its kept modules, and its own glue, kt_inv's
 command logic and drain, and kt_power are flattened into the top level's
