@@ -63,7 +63,7 @@ The ports, registers and memory formats are specified in
 | `make coverage` | Line, branch and cover-point coverage of the RTL from the last `make test` |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv` against its test, on copies |
 | `make model` | The rumur models of the ring and the invalidation pipeline (outside CI) |
-| `make synth` | ASAP7 synthesis and OpenSTA timing at 425 MHz (outside CI) |
+| `make synth` | ASAP7 synthesis and OpenSTA timing at 425 MHz (outside CI), of one unit alone with `SYNTH_TOP=<unit>` |
 
 The tools are Verilator 5, slang, Verible, Yosys with `read_slang`,
 SymbiYosys, rumur and the OpenROAD flow scripts for ASAP7. `.ci/run` installs
