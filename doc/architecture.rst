@@ -293,18 +293,24 @@ empty.
 =====================  ======================================================
 Event                  Condition
 =====================  ======================================================
-Bump                   A drain waits, no unit is busy, and no unit counts
-                       work in the epoch we are about to enter
+Bump                   A drain waits, no unit is busy with a command applied
+                       before the drain started, and no unit counts work in
+                       the epoch we are about to enter
 Drains of a bump end   No unit counts work in the epoch we left
 =====================  ======================================================
 
 The two conditions read the same pending flags, so a drain that waits behind
-a running one bumps in the cycle the running one ends (when no unit is busy),
-and every drain waiting at that time shares the bump. The L2 holds ``busy``
-until the set read of an address invalidation has cleared its set, so a sync
-never bumps past an address invalidation applied before it. Note that
-``busy`` is one flag, so an address invalidation applied after the sync holds
-the bump as well until its set read is done. Each ended drain adds one to
+a running one bumps in the cycle the running one ends (when no older command
+keeps a unit busy), and every drain waiting at that time shares the bump. The
+L2 holds ``busy`` until the set read of an address invalidation has cleared
+its set, so a sync never bumps past an address invalidation applied before it.
+An address invalidation applied after the sync does not hold the bump. We
+tell the two apart without a tag because a unit is busy with one command at a
+time and raises ``busy`` in the cycle after the apply, while no apply shares a
+cycle with a drain start. The units that are busy when a drain starts are
+recorded, and a bit is dropped when that unit's ``busy`` falls. Busy flags
+that rise later belong to newer commands and are ignored until the next
+drain starts. Each ended drain adds one to
 ``drain_done_count``, and the node uses that count to release the SYNCs it
 holds. At most six drains can be open (four SYNCs in the origin table and two
 in the forwarding buffer), and the 4-bit counts leave room for that, which

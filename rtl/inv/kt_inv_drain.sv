@@ -1,8 +1,9 @@
 // Epoch and sync drains. A started drain waits until no unit is still busy
-// with an applied command, then bumps the epoch, and ends once no unit counts
-// work in the epoch it left. Drains that wait together share one bump, and a
-// bump also needs the epoch it enters to be empty, which is the same test that
-// ends the drains of the previous bump, so those end in the same cycle.
+// with a command applied before it, then bumps the epoch, and ends once no
+// unit counts work in the epoch it left. Drains that wait together share one
+// bump, and a bump also needs the epoch it enters to be empty, which is the
+// same test that ends the drains of the previous bump, so those end in the
+// same cycle.
 module kt_inv_drain #(
     parameter int CONSUMERS   = 7,
     parameter int COUNT_WIDTH = 4
@@ -21,6 +22,7 @@ module kt_inv_drain #(
   logic [COUNT_WIDTH-1:0] active_q;
   logic [COUNT_WIDTH-1:0] done_count_q;
 
+  logic [CONSUMERS-1:0] older_busy_q;
   logic older_clear;
   logic units_settled;
   logic bump;
@@ -31,7 +33,7 @@ module kt_inv_drain #(
     for (int unit = 0; unit < CONSUMERS; unit++) begin
       if (pending[unit][!epoch_q]) older_clear = 1'b0;
     end
-    units_settled = busy == '0;
+    units_settled = (older_busy_q & busy) == '0;
     bump = waiting_q != '0 && older_clear && units_settled;
     finish = active_q != '0 && older_clear;
   end
@@ -49,6 +51,15 @@ module kt_inv_drain #(
       else if (finish) active_q <= '0;
       if (finish) done_count_q <= done_count_q + active_q;
     end
+  end
+
+  // Units busy for an older command. A unit works on one command at a time and
+  // its busy rises in the cycle after the apply, and no apply shares a cycle
+  // with a start. The units busy at a start therefore hold older commands, and
+  // a busy that rises later belongs to a newer one and must not hold the bump.
+  always_ff @(posedge clk) begin
+    if (!rst_n) older_busy_q <= '0;
+    else older_busy_q <= busy & (older_busy_q | {CONSUMERS{start}});
   end
 
   assign epoch = epoch_q;

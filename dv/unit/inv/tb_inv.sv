@@ -115,6 +115,7 @@ module tb_inv;
   int work_rate;
   int work_length;
   int set_read_length;
+  int set_read_minimum;
   bit hold_busy;
   bit hold_new_work;
   bit ring_idle_knob;
@@ -142,8 +143,8 @@ module tb_inv;
   logic [CONSUMERS-1:0][1:0] pending_one_back;
   logic [CONSUMERS-1:0][1:0] pending_two_back;
   logic busy_shown;
-  logic busy_one_back;
-  logic busy_two_back;
+  logic held_one_back;
+  logic held_two_back;
   logic epoch_seen;
 
   // Counters for the tests
@@ -267,8 +268,8 @@ module tb_inv;
     pending_one_back = '0;
     pending_two_back = '0;
     busy_shown = 1'b0;
-    busy_one_back = 1'b0;
-    busy_two_back = 1'b0;
+    held_one_back = 1'b0;
+    held_two_back = 1'b0;
     epoch_seen = 1'b0;
   endfunction
 
@@ -398,8 +399,8 @@ module tb_inv;
       take_fire = ring.take_valid && ring.take_ready;
       pending_two_back = pending_one_back;
       pending_one_back = pending_shown;
-      busy_two_back = busy_one_back;
-      busy_one_back = busy_shown;
+      held_two_back = held_one_back;
+      held_one_back = hold_busy;
 
       // Broadcast is the same at every unit
       for (int unit = 1; unit < CONSUMERS; unit++) begin
@@ -415,12 +416,13 @@ module tb_inv;
               "bank %0d free %0d, expected %0d", bank, cmd.free[bank], model_free(bank)));
       end
 
-      // Epoch: a bump needs a waiting drain, settled units and an empty epoch
-      // to enter, and it covers the drains started before it
+      // Epoch: a bump needs a waiting drain, an empty epoch to enter and every
+      // set read applied before the drain's start done, and it covers the
+      // drains started before it. A held busy stands for an older command.
       if (seen_epoch[0] !== epoch_seen) begin
         automatic bit any = 0;
         bump_count++;
-        check(!busy_two_back, "epoch bumped while a unit was busy");
+        check(!held_two_back, "epoch bumped while a unit was busy");
         for (int unit = 0; unit < CONSUMERS; unit++) begin
           check(!pending_two_back[unit][seen_epoch[0]], $sformatf(
                 "epoch %0d entered while unit %0d still counted work in it", seen_epoch[0], unit));
@@ -430,6 +432,14 @@ module tb_inv;
           begin
             drains[index].bumped = 1;
             any = 1;
+            foreach (set_reads[item]) begin
+              if (set_reads[item].start < drains[index].start && set_reads[item].finish > cycle - 2)
+                check(0, $sformatf(
+                      "epoch bumped for the drain of cycle %0d with the older set read of cycle %0d open",
+                      drains[index].start,
+                      set_reads[item].start
+                      ));
+            end
           end
         end
         check(any, "epoch bumped with no drain waiting");
@@ -550,7 +560,8 @@ module tb_inv;
       end
       if (seen_apply[0] &&
           (seen_cmd[0].op == CMD_INV_S1_ADDR || seen_cmd[0].op == CMD_INV_S1_ADDR_VMID))
-        set_reads.push_back('{cycle, cycle + $urandom_range(1, set_read_length), 1'b0});
+        set_reads.push_back('{cycle, cycle + $urandom_range(set_read_minimum, set_read_length), 1'b0
+                            });
       begin
         automatic work_t kept_reads[$];
         foreach (set_reads[item])
@@ -717,6 +728,7 @@ module tb_inv;
     work_rate = 20;
     work_length = 30;
     set_read_length = 6;
+    set_read_minimum = 1;
     hold_busy = 0;
     hold_new_work = 0;
     ring_idle_knob = 1;
@@ -909,6 +921,52 @@ module tb_inv;
     end_test();
   endtask
 
+  // The set read of an address invalidation applied after a sync does not hold
+  // that sync's bump, but it holds the bump of the next sync. Old-epoch work
+  // keeps the second sync waiting until the newer set read has started.
+  task automatic test_drain_newer_set_read();
+    int bumps;
+    longint read_end;
+    begin_test("inv_drain_newer_set_read");
+    arrival_rate = 0;
+    work_rate = 0;
+    idle_cycles(5);
+    work[0].push_back('{cycle, cycle + 150, seen_epoch[0]});
+    write_op(WORLD_SECURE, CMD_SYNC);
+    while (bump_count == 0 && cycle - test_start_cycle < 100) @(negedge clk);
+    check(bump_count == 1, "first sync did not bump");
+
+    write_op(WORLD_SECURE, CMD_SYNC);
+    set_read_minimum = 400;
+    set_read_length  = 400;
+    write_op(WORLD_SECURE, CMD_INV_S1_ADDR);
+    while (set_reads.size() == 0 && cycle - test_start_cycle < 200) @(negedge clk);
+    check(set_reads.size() == 1, "no set read for the address invalidation");
+    check(drains.size() == 2 && drains[1].start < set_reads[0].start,
+          "second sync did not start before the address invalidation applied");
+    read_end = set_reads[0].finish;
+    set_read_minimum = 1;
+    set_read_length = 6;
+
+    // The old-epoch work ends, so the second sync bumps and both drains end
+    while (drains_ended < 2 && cycle < read_end) @(negedge clk);
+    idle_cycles(5);
+    check(cycle < read_end, "the newer set read ended before the test could see the bump");
+    check(bump_count == 2, $sformatf(
+          "%0d bumps, the second sync waited for the set read of a newer command", bump_count));
+    check(drains_ended == 2, $sformatf("%0d of 2 drains ended", drains_ended));
+
+    // A third sync is younger than the address invalidation, so it waits
+    bumps = bump_count;
+    write_op(WORLD_SECURE, CMD_SYNC);
+    idle_cycles(50);
+    check(cycle < read_end, "the set read ended before the third sync was checked");
+    check(bump_count == bumps, "third sync bumped before the older set read was done");
+    while (cycle < read_end + 10) @(negedge clk);
+    check(bump_count == bumps + 1, "third sync did not bump after the set read");
+    end_test();
+  endtask
+
   // A drain waits for the older epoch only: work of the new epoch that never
   // ends does not hold it
   task automatic test_drain_older_only();
@@ -1014,6 +1072,7 @@ module tb_inv;
     test_send_order();
     test_drain_order();
     test_drain_busy();
+    test_drain_newer_set_read();
     test_drain_older_only();
     test_drain_again();
     test_random();

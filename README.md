@@ -180,9 +180,6 @@ built yet, with its reason.
 - A local ring message enters only an empty forwarding buffer, so under a
   saturated ring it can wait long (up to 5,706 cycles in the ring unit
   testbench at injection rates far above real ones).
-- kt_inv keeps one busy flag for the L2's set reads, so an address
-  invalidation applied after a sync also holds that sync's epoch bump until
-  its set read is done.
 - A page that its port marked stale sends its L2 request marked, and the L2
   installs nothing from it, but the walk that the L2 starts for such a
   lookup is not marked stale. It can fill the walk caches from the request's
