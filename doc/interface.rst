@@ -581,12 +581,14 @@ The controller lowers ``qreqn`` only in RUN and raises it only in STOPPED or
 DENIED, and it must have the clock running again before it raises
 ``qreqn`` in STOPPED.
 
-While the ports are closed (QACCEPTn low) the instance accepts no transfer
-on any port. AWREADY, WREADY and ARREADY of every client port and
-``apb_pready`` are low, and ``ring_in_req`` is not seen. A requester simply
-waits with its VALID or PSEL high. An APB transfer that is already in its
-access phase when QACCEPTn rises gets one more wait state before it
-completes.
+While the ports are closed (QACCEPTn low) the instance accepts no transfer on
+any port. AWREADY, WREADY and ARREADY of every client port and ``apb_pready``
+are low, and ``ring_in_req`` is not seen. A requester simply waits with its
+VALID or PSEL high. ``ring_out_ack`` needs no mask, because a neighbour raises
+it only in answer to ``ring_out_req`` and both links are at rest when
+quiescence is accepted. The instance therefore stays idle from the accept
+until the exit. An APB transfer that is already in its access phase when
+QACCEPTn rises gets one more wait state before it completes.
 
 QACTIVE is high while any client AWVALID, WVALID or ARVALID, PSEL, the raw
 ``ring_in_req`` or the raw ``ring_out_ack`` is high, and while the instance

@@ -54,8 +54,9 @@ Test                       Stimulus and checks
 ``qch_idle_stop``          Accept when idle, then each kind of request alone
                            and all together wait at the closed ports and
                            complete after the exit
-``qch_wake_ring_ack``      A raw ring_out_ack alone raises QACTIVE while
-                           stopped
+``qch_wake_ring_ack``      With the clock stopped after the accept, a raw
+                           ring_out_ack alone raises QACTIVE and its fall
+                           lowers it
 ``qch_deny_disabled``      Deny with ``ACCEPT_ENABLE`` clear, traffic while
                            denied, and a reset in STOPPED with QREQn held low
 ``qch_deny_busy``          Deny with a transaction downstream, a walk, a
@@ -70,8 +71,13 @@ Test                       Stimulus and checks
                            commands, syncs and ring traffic
 =========================  =================================================
 
-The testbench never stops ``clk`` while the instance is stopped, so QACTIVE
-is checked with the clock running.
+The testbench keeps ``clk`` running while the instance is stopped, which the
+Q-Channel allows, so QACTIVE is checked with the clock running in every test
+except ``qch_wake_ring_ack``. That test forces ``clk`` low after the accept,
+as a clock controller would, because the only way to see the ring_out_ack
+term alone is an ack while our req is low, which no ring neighbour drives.
+The ack is raised and lowered while the clock is stopped, so the ring node
+never samples it, and QACTIVE is checked as a combinational path.
 
 The hardest units also have testbenches of their own in ``dv/unit``. Every
 testbench runs with its bound checkers (``rtl/sva``) on, from random initial

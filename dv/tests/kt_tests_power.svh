@@ -401,7 +401,9 @@ task automatic test_qch_idle_stop();
   if (qch_accepts < 11) fail($sformatf("%0d accepts in 11 idle requests", qch_accepts));
 endtask
 
-// Raw ring_out_ack alone wakes the stopped instance
+// Raw ring_out_ack alone wakes the stopped instance. We stop clk after the accept, as the clock
+// controller does, because no ring neighbour raises ack while our req is low. The ack goes away
+// again before the clock runs, so the ring node never samples a handshake the link rules forbid.
 task automatic test_qch_wake_ring_ack();
   bit accepted;
   power_qch_start();
@@ -411,14 +413,27 @@ task automatic test_qch_wake_ring_ack();
   qch_expect(accepted, 1'b1, "idle request");
   if (accepted) begin
     repeat (3) @(posedge clk);
-    ring_out_ack_wake <= 1'b1;
-    repeat (20) @(posedge clk);
+    @(negedge clk);
+    force clk = 1'b0;
+    #12;
+    if (qactive) fail("QACTIVE high with the clock stopped and nothing at the inputs");
+
+    ring_out_ack_wake = 1'b1;
     #1;
-    if (!qactive) fail("QACTIVE low with the raw ring_out_ack high while stopped");
-    ring_out_ack_wake <= 1'b0;
-    repeat (10) @(posedge clk);
+    if (!qactive) fail("QACTIVE low with the raw ring_out_ack high and the clock stopped");
+    #100;
+    if (!qactive) fail("QACTIVE fell while the raw ring_out_ack stayed high");
+
+    ring_out_ack_wake = 1'b0;
     #1;
     if (qactive) fail("QACTIVE stayed high after the raw ring_out_ack fell");
+    #12;
+    release clk;
+
+    repeat (10) @(posedge clk);
+    #1;
+    if (qacceptn) fail("the instance left STOPPED while QREQn stayed low");
+    if (qactive) fail("QACTIVE high after the clock restarted with nothing at the inputs");
   end
   qch_release();
   write_command(1'b0, kt_ref_sync_pkg::OP_INV_VMID, '0, '0, fresh_vmid());

@@ -62,6 +62,8 @@ module kt_power_sva
       accept_enable && instance_idle && !arriving
   ));
 
+  // ring_out_ack is not masked while stopped, so this also relies on a
+  // neighbour that raises ack only in answer to our req
   a_stopped_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !qacceptn |-> instance_idle);
 

@@ -189,8 +189,3 @@ built yet, with its reason.
   or world applied, can be taken by a request of that port that arrived after
   the invalidation, which then uses the old descriptor after the sync. Both
   were found by reading the RTL and have no test in this release.
-- `qch_wake_ring_ack` fails: while the instance is stopped, a raw
-  `ring_out_ack` raised alone changes the ring node's synchronized link
-  state, and the power checker's assertion that a stopped instance stays
-  idle fires. Whether the checker or the node must change is not settled.
-  The test is listed in `dv/tests/known_issues.list`.
