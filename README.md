@@ -247,9 +247,6 @@ built yet, with its reason.
 - A local ring message enters only an empty forwarding buffer, so under a
   saturated ring it can wait long (up to 5,706 cycles in the ring unit
   testbench at injection rates far above real ones).
-- kt_inv keeps one busy flag for the L2's set reads, so an address
-  invalidation applied after a sync also holds that sync's epoch bump until
-  its set read is done.
 - A page that its port marked stale sends its L2 request marked, and the L2
   installs nothing from it, but the walk that the L2 starts for such a
   lookup is not marked stale. It can fill the walk caches from the request's
@@ -259,8 +256,12 @@ built yet, with its reason.
   or world applied, can be taken by a request of that port that arrived after
   the invalidation, which then uses the old descriptor after the sync. Both
   were found by reading the RTL and have no test in this release.
-- `qch_wake_ring_ack` fails: while the instance is stopped, a raw
-  `ring_out_ack` raised alone changes the ring node's synchronized link
-  state, and the power checker's assertion that a stopped instance stays
-  idle fires. Whether the checker or the node must change is not settled.
-  The test is listed in `dv/tests/known_issues.list`.
+- `qch_random` fails on its seed (40): in 276 requests for quiescence under
+  traffic the instance is never idle, so the test sees no accept. Seeds 42,
+  44, 45 and 47 to 50 give no accept either, while 41, 43 and 46 give 2 to 7.
+  The counts are the same in builds with and without the change to the
+  kt_inv drain, and with and without the clock force in `qch_wake_ring_ack`,
+  so neither causes it. The tree before these changes was not rebuilt to
+  compare. Whether a unit stays busy without reason or the traffic leaves no
+  idle gap has not been analysed. The test is listed in
+  `dv/tests/known_issues.list`.
