@@ -256,12 +256,3 @@ built yet, with its reason.
   or world applied, can be taken by a request of that port that arrived after
   the invalidation, which then uses the old descriptor after the sync. Both
   were found by reading the RTL and have no test in this release.
-- `qch_random` fails on its seed (40): in 276 requests for quiescence under
-  traffic the instance is never idle, so the test sees no accept. Seeds 42,
-  44, 45 and 47 to 50 give no accept either, while 41, 43 and 46 give 2 to 7.
-  The counts are the same in builds with and without the change to the
-  kt_inv drain, and with and without the clock force in `qch_wake_ring_ack`,
-  so neither causes it. The tree before these changes was not rebuilt to
-  compare. Whether a unit stays busy without reason or the traffic leaves no
-  idle gap has not been analysed. The test is listed in
-  `dv/tests/known_issues.list`.
