@@ -73,6 +73,24 @@ Test                       Stimulus and checks
 The testbench never stops ``clk`` while the instance is stopped, so QACTIVE
 is checked with the clock running.
 
+Two tests check that a request which meets an invalidation while it waits
+leaves nothing stale behind it. Each sweeps the command over a range of cycles
+around the request, with table reads of 150 to 400 cycles so that walks and
+descriptor reads are in flight.
+
+===========================  ===============================================
+Test                         Stimulus and checks
+===========================  ===============================================
+``stale_walk_cache_fill``    A stream's stage-1 or stage-2 root changes while
+                             a miss of it is pending, and after the sync its
+                             page and a page of the same last-level table
+                             translate through the new tables
+``stale_descriptor_answer``  A descriptor changes while its read is in
+                             flight, and a read of the same port after the
+                             INV has applied, and every read after the sync,
+                             use the new descriptor
+===========================  ===============================================
+
 The hardest units also have testbenches of their own in ``dv/unit``. Every
 testbench runs with its bound checkers (``rtl/sva``) on, from random initial
 state, and has a cycle watchdog.

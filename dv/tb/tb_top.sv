@@ -663,6 +663,7 @@ tb_ring_model ring (
   `include "kt_tests_directed.svh"
   `include "kt_tests_ring.svh"
   `include "kt_tests_inv.svh"
+  `include "kt_tests_stale.svh"
   `include "kt_tests_fault.svh"
   `include "kt_tests_raster.svh"
   `include "kt_tests_descriptor.svh"
