@@ -16,7 +16,6 @@ bit stale_desc_issued = 1'b0;
 bit [3:0] stale_desc_id;
 longint stale_desc_ar = -1;
 longint stale_desc_first = -1;
-longint stale_desc_last = -1;
 longint stale_stream_written = -1;
 
 always @(posedge clk) begin
@@ -32,7 +31,6 @@ always @(posedge clk) begin
     if (table_bus.rvalid && table_bus.rready && table_bus.rid == stale_desc_id) begin
       if (stale_desc_first < 0) stale_desc_first = longint'(cycle);
       if (table_bus.rlast) begin
-        stale_desc_last   = longint'(cycle);
         stale_desc_armed  = 1'b0;
         stale_desc_issued = 1'b0;
       end
@@ -49,7 +47,6 @@ function automatic void stale_watch_descriptor(bit [39:0] addr);
   stale_desc_addr = addr;
   stale_desc_ar = -1;
   stale_desc_first = -1;
-  stale_desc_last = -1;
   stale_desc_issued = 1'b0;
   stale_desc_armed = 1'b1;
 endfunction
@@ -121,13 +118,13 @@ function automatic void stale_copy_tables(directed_stream_t stream, bit [27:0] s
   end
 endfunction
 
-// (a) Walk-cache fills from an old descriptor set
+// Walk-cache fills from an old descriptor set
 
 // One trial: the stream's descriptor moves to new tables that map the same pages elsewhere,
 // while the first page's request is pending in port 0. With blocked set, eight cold misses
-// hold every pending-page tag of the port first, so the request waits in the port queue for
-// thousands of cycles before its L2 request can leave. After the sync, the first page and a
-// page of the same last-level table must translate through the new tables.
+// are meant to hold every pending-page tag of the port first, so that the request waits in
+// the port queue for thousands of cycles before its L2 request can leave. After the sync, the
+// first page and a page of the same last-level table must translate through the new tables.
 task automatic stale_walk_trial(inout directed_stream_t stream, input stale_change_e change,
                                 bit [15:0] asid, bit [13:0] vmid, bit blocked, int gap,
                                 bit [40:0] base);
@@ -228,9 +225,10 @@ task automatic stale_walk_trial(inout directed_stream_t stream, input stale_chan
   inv_check_after(checked, 4'b0011);
 endtask
 
-// The command pair is swept from 3 cycles before the AR handshake of the first page to 14
-// after it, then from 0 to 66 cycles after it with the port queue blocked. The change rotates
-// over a stage-1 root change alone, the same in a nested stream, and a stage-2 root change.
+// The command pair is posted from 8 cycles before the first page's request is queued to 9
+// cycles after its AR handshake, then from 0 to 66 cycles after it with the port queue
+// blocked. The change rotates over a stage-1 root change alone, the same in a nested stream,
+// and a stage-2 root change.
 task automatic test_stale_walk_cache_fill();
   directed_stream_t streams[2];
   bit [15:0] asids[2] = '{16'd12, 16'd13};
@@ -263,7 +261,7 @@ task automatic test_stale_walk_cache_fill();
   end
 endtask
 
-// (b) Stale descriptor answers
+// Stale descriptor answers
 
 // One trial on a stream whose descriptor is not cached. The first read misses and its
 // descriptor read is in flight when the descriptor changes. With wide set the new descriptor
