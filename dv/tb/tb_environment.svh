@@ -242,10 +242,10 @@ task automatic finish_test();
     fold_errors();
   end
   finished = 1'b1;
-  $display({"INFO knobs: table latency %0d to %0d, downstream latency %0d to %0d, ",
-            "backpressure %0d%%, VALID gaps %0d%%, interleave %0d%%, downstream errors %0d%%"},
-             table_latency_min, table_latency_max, down_latency_min, down_latency_max,
-             backpressure, valid_gaps, interleave, down_error);
+  $display("INFO knobs: table latency %0d to %0d, downstream latency %0d to %0d",
+           table_latency_min, table_latency_max, down_latency_min, down_latency_max);
+  $display("INFO knobs: backpressure %0d%%, VALID gaps %0d%%, interleave %0d%%, errors %0d%%",
+           backpressure, valid_gaps, interleave, down_error);
   $display("INFO %0d requests completed, %0d of them faulted", completed_requests,
            completed_faults);
   foreach (fault_causes[cause]) begin

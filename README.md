@@ -247,12 +247,3 @@ built yet, with its reason.
 - A local ring message enters only an empty forwarding buffer, so under a
   saturated ring it can wait long (up to 5,706 cycles in the ring unit
   testbench at injection rates far above real ones).
-- A page that its port marked stale sends its L2 request marked, and the L2
-  installs nothing from it, but the walk that the L2 starts for such a
-  lookup is not marked stale. It can fill the walk caches from the request's
-  old descriptor set (for example an old S1ROOT after `INV_STREAM` and
-  `INV_ASID`), and that entry survives the sync. Likewise a stale descriptor
-  answer, from a read that was in flight when an invalidation of its stream
-  or world applied, can be taken by a request of that port that arrived after
-  the invalidation, which then uses the old descriptor after the sync. Both
-  were found by reading the RTL and have no test in this release.
