@@ -148,6 +148,31 @@ the full context and look the tag up only when they install, so a walk that
 outlives its context's tag cannot install under a tag that now belongs to
 someone else.
 
+Write data
+----------
+
+W beats enter a 16-beat buffer in client order. Beat positions are counted
+from reset, so every write knows its beat range from the AW lengths before it,
+whether its beats have arrived or not. A write that goes downstream joins the
+W order queue, and the buffer sends the beats of the write at the head of that
+queue, from the middle of the buffer if that write passed an older one. A
+faulted write takes its turn in the same queue and its beats are dropped.
+
+A write may pass an older write that is still waiting for its translation
+only if the span from the oldest beat still held for downstream to the end
+of its own burst fits in the buffer. Otherwise it issues in order. A burst
+longer than the buffer never fits, so it issues in order and streams through.
+
+The order queue holds 16 writes, twice the pending queue, because W can trail
+AW by more than eight writes. For example, on the raster trace a write of
+four beats arrives every four cycles, which keeps W busy in every cycle. Once
+a miss has held a full pending queue, the eight writes it releases go
+downstream together, their beats follow at one per cycle, and the gap stays
+until the client pauses. Each new write hit still goes downstream in cycle 2
+meanwhile. A write that finds the order queue full waits in the pending queue,
+so W holds back a hit only when 16 writes are already downstream ahead of
+their data.
+
 Walks
 -----
 

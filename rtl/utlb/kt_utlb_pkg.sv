@@ -11,7 +11,12 @@ package kt_utlb_pkg;
   localparam int NUM_IDS = 2 ** ID_WIDTH;
   localparam int DESC_ASKS = 4;
   localparam int ERROR_WAIT_LIMIT = 16;
-  localparam int WORDER_DEPTH = 8;
+
+  // A write takes a W order entry when it goes downstream and frees it with its last beat.
+  // After a miss W can trail AW by a whole pending queue, and at the full W rate that gap
+  // stays until the client pauses, so the order queue holds twice the pending queue to keep
+  // write hits issuing in cycle 2 meanwhile.
+  localparam int WORDER_DEPTH = 2 * QUEUE_DEPTH;
 
   // W beat positions count beats in client order. Outstanding writes hold at
   // most OUTSTANDING_MAX * 256 beats, so 18 bits never alias.

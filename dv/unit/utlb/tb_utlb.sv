@@ -2177,6 +2177,41 @@ module tb_utlb;
     join_none
   endtask
 
+  // W held back while 16 four-beat writes hit one 2 MiB page. Each AW must still be valid
+  // downstream 2 cycles after its handshake, since the order queue has room for all of them.
+  task automatic test_w_lag_hits();
+    txn_c writes [$];
+    int   waited;
+    int   late;
+    base_setup();
+    map_page(main_ctx, 29'h1A00, PAGE_2M, 28'h36000, perm_all);
+    send(new_txn(1'b0, 4'd0, page_addr(29'h1A00), SID_MAIN, 1'b1));
+    wait_done();
+
+    w_rate = 0;
+    for (int i = 0; i < 16; i++) begin
+      bit [VA_WIDTH-1:0] addr;
+      addr = page_addr(29'h1A00 + VPN_WIDTH'(i * 5), 64 * i);
+      writes.push_back(new_txn(1'b1, 4'(i % 4), addr, SID_MAIN, 1'b1, 8'd3, cycle + 2));
+      send(writes[i]);
+    end
+    waited = 0;
+    while (writes[15].accept_cycle < 0 && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(8);
+
+    late = 0;
+    foreach (writes[i]) if (writes[i].down_cycle - writes[i].accept_cycle != 2) late++;
+    $display("  W lag: %0d of 16 write hits not downstream in exactly 2 cycles", late);
+    if (writes[15].accept_cycle < 0) fail("writes were not accepted while W was held back");
+    if (late != 0) fail($sformatf("%0d write hits waited for W data of older writes", late));
+
+    w_rate = 100;
+    wait_done();
+  endtask
+
   // ---------------------------------------------------------------------------------------
   // Runner
   // ---------------------------------------------------------------------------------------
@@ -2221,6 +2256,7 @@ module tb_utlb;
           "stale_descriptor": test_stale_descriptor();
           "reset_traffic": test_reset_traffic();
           "random_mix": test_random_mix();
+          "w_lag_hits": test_w_lag_hits();
           default: fail("unknown test");
         endcase
         end_checks();
@@ -2277,7 +2313,8 @@ module tb_utlb;
         "stale_page_join",
         "stale_descriptor",
         "reset_traffic",
-        "random_mix"
+        "random_mix",
+        "w_lag_hits"
     };
     if (!$value$plusargs("TEST=%s", only_test)) only_test = "";
     drive_idle_client();
