@@ -125,3 +125,23 @@ test bugs: ``make mutants`` applies each one to its own copy of the sources
 under ``build/mutants`` and runs its test there, and never changes the
 product. A mutant is killed when its test fails, including by the cycle
 watchdog. A build error or a wall-clock time-out is not a kill.
+
+Each row names its line by number and by its old text. The script takes the
+numbered line while it still holds that text, and otherwise the one line of
+the file that does, so a row follows its line when edits move it. A text that
+is gone or found twice makes the row ``line gone``. A few rows can be rerun
+on their own, for example ``bash dv/mutants/run.sh m01 m08``.
+
+Some faults cannot change what a module does. A survivor with a config in
+``dv/mutants/equivalence`` is handed to ``dv/mutants/prove.sh``, which writes
+the mutated copy of the file under ``build/equivalence`` and runs eqy on it
+against the unmutated module. The row counts as equivalent only when eqy
+proves every partition. An unfinished or failed proof, or a machine without
+eqy, leaves the row a survivor. For example, m03 starts the
+pending-page search of ``kt_utlb_pages`` two slots past the end of the slot
+vector. The extra passes can only set result bits that do not exist, so the
+search returns the same slot. read_slang takes no top module with interface
+ports, so ``kt_ctx_flat.sv`` opens the interfaces of kt_ctx into plain ports
+for its proof. A survivor that is neither killed nor proved is listed with
+its reason in ``dv/mutants/known_survivors.txt``, and at most two are waived
+with a reason in ``dv/mutants/waivers.txt``.

@@ -1,10 +1,12 @@
 #!/usr/bin/env bash
 # Applies each mutant of the table to its own copy and runs its catching test there
 set -euo pipefail
+source dv/mutants/lib.sh
 
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.txt
 known=dv/mutants/known_survivors.txt
+proofs=dv/mutants/equivalence
 out=build/mutants
 parallel=${MUTANT_PARALLEL:-2}
 jobs=${JOBS:-$(nproc)}
@@ -39,20 +41,14 @@ if [[ ${1:-} == --row ]]; then
   copy "$dir"
 
   # The line is found by its text if edits have moved it
-  target=$(awk -v want="$old" -v line="$line" '
-    { text = $0; sub(/^[ \t]+/, "", text) }
-    text == want { hits[++count] = NR; if (NR == line) exact = NR }
-    END { if (exact) print exact; else if (count == 1) print hits[1]; else print 0 }' "$dir/$file")
+  target=$(mutant_target "$dir/$file" "$line" "$old")
   baseline=$(cat "$out/base/$test.baseline")
   if [[ $target == 0 ]]; then
     verdict="line gone"
   elif [[ $baseline != pass ]]; then
     verdict="not run, $test gives $baseline without the mutant"
   else
-    MUTANT_NEW=$new awk -v target="$target" '
-      NR == target { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["MUTANT_NEW"] }
-      { print }' "$dir/$file" > "$dir/$file.mutant"
-    mv "$dir/$file.mutant" "$dir/$file"
+    mutant_apply "$dir/$file" "$target" "$new"
     case $(run_test "$dir" "$test") in
       fail) verdict=killed ;;
       pass) verdict=survived ;;
@@ -60,6 +56,15 @@ if [[ ${1:-} == --row ]]; then
       build) verdict="build error, not a kill" ;;
       *) verdict="no result, not a kill" ;;
     esac
+  fi
+
+  # A survivor with an equivalence config must be proved equivalent to count as such
+  if [[ $verdict == survived && -f $proofs/$id.eqy ]]; then
+    if bash dv/mutants/prove.sh "$id" > "$dir.proof" 2>&1; then
+      verdict="equivalent, proved by eqy"
+    else
+      sed 's/^/  /' "$dir.proof" >&2
+    fi
   fi
   if [[ $verdict == survived ]] && grep -q "^$id " "$waivers" 2> /dev/null; then
     verdict="waived, $(grep "^$id " "$waivers" | cut -d ' ' -f 2-)"
@@ -82,6 +87,11 @@ if [[ ${1:-} == --ci ]]; then
   fi
   rows=$(awk -F '\t' -v units=" $units " \
     '{ split($2, part, "/"); if (index(units, " " part[2] " ")) print }' <<< "$rows")
+fi
+
+# Rows named by their ids, for a rerun of a few
+if [[ ${1:-} =~ ^m[0-9]+$ ]]; then
+  rows=$(awk -F '\t' -v ids=" $* " 'index(ids, " " $1 " ")' <<< "$rows")
 fi
 if [[ -z $rows ]]; then
   echo "MUTANT no row of $table was selected"
@@ -112,8 +122,9 @@ killed=$(awk -F '\t' '$4 == "killed"' "$out/report.txt" | wc -l)
 survived=$(awk -F '\t' '$4 == "survived"' "$out/report.txt" | wc -l)
 waived=$(awk -F '\t' '$4 ~ /^waived/' "$out/report.txt" | wc -l)
 listed=$(awk -F '\t' '$4 ~ /^known survivor/' "$out/report.txt" | wc -l)
-other=$(awk -F '\t' '$4 != "killed" && $4 != "survived" && $4 !~ /^(waived|known survivor)/' \
-  "$out/report.txt" | wc -l)
-echo "MUTANT $killed killed, $survived survived, $listed known survivors, $waived waived," \
-  "$other neither killed nor survived"
+equivalent=$(awk -F '\t' '$4 ~ /^equivalent/' "$out/report.txt" | wc -l)
+other=$(awk -F '\t' '$4 != "killed" && $4 != "survived" &&
+  $4 !~ /^(waived|known survivor|equivalent)/' "$out/report.txt" | wc -l)
+echo "MUTANT $killed killed, $equivalent proved equivalent, $survived survived," \
+  "$listed known survivors, $waived waived, $other neither killed nor survived"
 ((survived == 0 && other == 0))

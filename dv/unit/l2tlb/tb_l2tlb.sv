@@ -1612,6 +1612,39 @@ module tb_l2tlb;
     finish_test();
   endtask
 
+  // A walk counts in the epoch of its start. A lookup that waits for the walker across an
+  // epoch bump keeps the old epoch pending until the walker takes it, and the L2 then lets
+  // that epoch go while the walk runs.
+  task automatic test_walk_epoch();
+    ctx_t ctx;
+    int   id;
+    int   taken;
+    start_test("walk_epoch");
+    walker_ready_percent = 0;
+    ctx = context_of(1, 11, 7);
+    id = send(0, ctx, page(8, 1, 1));
+    while (!requests[id].accepted) @(posedge clk);
+    inv_epoch <= 1'b1;
+    repeat (20) @(posedge clk);
+    if (!inv_if.pending[0]) fail("lookup waiting for the walker left its epoch");
+
+    walker_next_latency  = 400;
+    walker_ready_percent = 100;
+    while (!requests[id].walked) @(posedge clk);
+    taken = cycle;
+    repeat (2) @(posedge clk);
+    while (!walk_rsp_valid) begin
+      if (inv_if.pending[0]) begin
+        fail($sformatf("old epoch still pending %0d cycles into the walk", cycle - taken));
+        break;
+      end
+      @(posedge clk);
+    end
+    wait_done(id);
+    if (!requests[id].walked) fail("request did not walk");
+    finish_test();
+  endtask
+
   // Run
   initial begin
     string only;
@@ -1652,6 +1685,7 @@ module tb_l2tlb;
     if (only == "" || only == "context_thrash") test_context_thrash();
     if (only == "" || only == "reset_traffic") test_reset_traffic();
     if (only == "" || only == "random") test_random();
+    if (only == "" || only == "walk_epoch") test_walk_epoch();
     $finish;
   end
 endmodule

@@ -2177,6 +2177,46 @@ module tb_utlb;
     join_none
   endtask
 
+  // The port keeps one descriptor ask per stream and world, so a stream that misses while
+  // another stream's fetch is in flight sends its own ask and does not wait for that answer.
+  task automatic test_desc_other_stream();
+    localparam bit [SID_WIDTH-1:0] SID_FIRST = 8'd50;
+    ctx_t first_ctx;
+    txn_c first;
+    txn_c second;
+    int   answer_cycle;
+    bit   asked;
+    desc_table[1][SID_FIRST] = make_set(1'b1, 1'b1, 14'd5, 16'd40);
+    first_ctx = model_ctx(desc_table[1][SID_FIRST], 1'b1);
+    map_page(first_ctx, 29'hE90, PAGE_4K, 28'h3E90, perm_all);
+    map_range(29'hE91, 1, perm_all);
+
+    // Neither stream is cached
+    for (int i = 0; i < CTX_ENTRIES; i++) ctx_slots[i] = '0;
+    ctx.entries = ctx_slots;
+    ctx_victim = 0;
+    ctx_latency = 40;
+
+    first = new_txn(1'b0, 4'd1, page_addr(29'hE90), SID_FIRST, 1'b1);
+    send(first);
+    while (desc_jobs.size() == 0) @(posedge clk);
+    answer_cycle = desc_jobs[0].ready_cycle;
+    second = new_txn(1'b0, 4'd2, page_addr(29'hE91, 32), SID_MAIN, 1'b1);
+    send(second);
+
+    asked = 1'b0;
+    while (int'(cycle) < answer_cycle) begin
+      @(posedge clk);
+      foreach (desc_jobs[i]) if (desc_jobs[i].sid == SID_MAIN && desc_jobs[i].world) asked = 1'b1;
+    end
+    if (!asked) fail("stream 1 sent no descriptor ask while the fetch of stream 50 was in flight");
+    wait_done();
+    if (first.pa_used[PA_WIDTH-1:PAGE_SHIFT] != 28'h3E90)
+      fail("stream 50 did not get its own translation");
+    if (second.pa_used[PA_WIDTH-1:PAGE_SHIFT] != ppn_of(29'hE91))
+      fail("stream 1 did not get its own translation");
+  endtask
+
   // ---------------------------------------------------------------------------------------
   // Runner
   // ---------------------------------------------------------------------------------------
@@ -2221,6 +2261,7 @@ module tb_utlb;
           "stale_descriptor": test_stale_descriptor();
           "reset_traffic": test_reset_traffic();
           "random_mix": test_random_mix();
+          "desc_other_stream": test_desc_other_stream();
           default: fail("unknown test");
         endcase
         end_checks();
@@ -2277,7 +2318,8 @@ module tb_utlb;
         "stale_page_join",
         "stale_descriptor",
         "reset_traffic",
-        "random_mix"
+        "random_mix",
+        "desc_other_stream"
     };
     if (!$value$plusargs("TEST=%s", only_test)) only_test = "";
     drive_idle_client();
