@@ -140,8 +140,14 @@ proves every partition. An unfinished or failed proof, or a machine without
 eqy, leaves the row a survivor. For example, m03 starts the
 pending-page search of ``kt_utlb_pages`` two slots past the end of the slot
 vector. The extra passes can only set result bits that do not exist, so the
-search returns the same slot. read_slang takes no top module with interface
-ports, so ``kt_ctx_flat.sv`` opens the interfaces of kt_ctx into plain ports
-for its proof. A survivor that is neither killed nor proved is listed with
+search returns the same slot. m17 does the same to the descriptor slot search
+of kt_ctx, where the extra passes read mask bits that do not exist. Yosys
+turns each such read into an unknown value, and eqy lets it take any value in
+the mutated design. The search is used only with a nonzero mask, and the
+lowest set bit decides the result whatever the extra passes chose, so the
+proof completes. read_slang takes no top module with interface ports, so
+``kt_ctx_flat.sv`` opens the interfaces of kt_ctx into plain ports for this
+proof, and the config gives each signal one partition rather than one per
+bit to keep the partitioner fast. A survivor that is neither killed nor proved is listed with
 its reason in ``dv/mutants/known_survivors.txt``, and at most two are waived
 with a reason in ``dv/mutants/waivers.txt``.

@@ -168,9 +168,9 @@ built yet, with its reason.
   2 cycles after the write, rather than giving the exact cycle.
 - Two of the 40 cover points are not hit in `make coverage` (see
   `build/coverage/user`), and no line or branch is excluded.
-- Mutant m17 survives its test and eqy has not yet proved it equivalent
-  (`dv/mutants/known_survivors.txt`). m10 and m12 are waived with reasons in
-  `dv/mutants/waivers.txt`, and m03 is proved equivalent by eqy.
+- Mutants m10 and m12 survive their tests and are waived with reasons in
+  `dv/mutants/waivers.txt`. m03 and m17 survive too and are proved
+  equivalent by eqy (`dv/mutants/prove.sh`).
 - A request that fails its access check on a cached or fresh entry is
   re-walked every time, because faults are not cached. A stream that keeps
   faulting on one page costs one or more table reads per request.
