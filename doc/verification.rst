@@ -151,3 +151,14 @@ proof, and the config gives each signal one partition rather than one per
 bit to keep the partitioner fast. A survivor that is neither killed nor proved is listed with
 its reason in ``dv/mutants/known_survivors.txt``, and at most two are waived
 with a reason in ``dv/mutants/waivers.txt``.
+
+The last full run of ``make mutants`` (``JOBS=3``) gave the following.
+
+=====================  =====  ===========================
+Verdict                Rows   Rows by id
+=====================  =====  ===========================
+Killed by its test     26     All others
+Proved equivalent      2      m03, m17
+Waived                 2      m10, m12
+Open survivors         0
+=====================  =====  ===========================
