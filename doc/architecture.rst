@@ -237,12 +237,16 @@ the ring see zeros in the others.
 Applying
 ~~~~~~~~
 
-We apply at most one command per cycle and broadcast it on every
+We choose at most one command per cycle and broadcast it on every
 ``kt_inv_if`` (the four ports, the L2, the walker and the descriptor cache),
-which all see the same ``apply``, ``cmd`` and ``epoch``.
+which all see the same ``apply``, ``cmd`` and ``epoch``. The choice depends on
+the node's handshakes and settles late in the cycle, while the units start
+deep logic on ``apply``. We therefore register ``apply`` and ``cmd`` before
+they leave kt_inv, and every command is applied in the cycle after it is
+chosen.
 
-=========================================  =============================
-Source                                     Applied in
+=========================================  ====================================
+Source                                     Chosen in
 =========================================  ====================================
 Flush written in the previous cycle        The cycle after the APB write, ahead
                                            of everything else
@@ -250,17 +254,22 @@ INV arrival taken from the node            The cycle it is taken
 Local INV taken by the node                The cycle it is taken
 =========================================  ====================================
 
+For example, a flush written in cycle 10 is chosen in cycle 11 and reaches
+the units in cycle 12, and an arrival taken in cycle 20 is applied in cycle 21.
+
 In a flush cycle we hold ``take_ready`` low and offer nothing, and the node
 keeps its arrival for the next cycle. The node never hands over an arrival
 and takes a local message in the same cycle. A flush message that the node
 sends later was applied when it was written, so sending it applies nothing.
-A SYNC, sent or taken, applies nothing and starts a drain.
+A SYNC, sent or taken, applies nothing and starts a drain. The drain start
+goes through the same register as ``apply``, so it stays behind the apply of
+every older command.
 
 Flush slots
 ~~~~~~~~~~~
 
 The flush slot of a bank always accepts, whatever the queue and the ring
-hold, and the flush is broadcast in the cycle after the access phase of the
+hold, and the flush is broadcast two cycles after the access phase of the
 APB write, so the units clear every secure entry in that cycle. When a flush
 arrives, every invalidation still in its bank's queue is retired because the
 flush covers it, and the syncs keep their order. A sync carries nothing but
@@ -316,8 +325,9 @@ holds. At most six drains can be open (four SYNCs in the origin table and two
 in the forwarding buffer), and the 4-bit counts leave room for that, which
 the checker asserts.
 
-``idle`` is high when no command is registered, queued or in a slot, no drain
-is open and the node reports ``idle``. The Q-Channel will use it.
+``idle`` is high when no command is registered, queued or in a slot, no apply
+or drain start waits in the broadcast register, no drain is open and the node
+reports ``idle``. The Q-Channel will use it.
 
 Ring node
 ~~~~~~~~~

@@ -195,5 +195,5 @@ release, and the case is in the test plan for that part.
        commands, as *Shootdown ring and sync protocol* settles.
      - ``dr21_flush_stopped_ring`` (top, measured), and ``inv_flush_priority``
        of ``tb_inv``, in which with both queues full, the node taking nothing
-       and arrivals waiting, the flush is broadcast in the cycle after its
+       and arrivals waiting, the flush is broadcast two cycles after its
        write

@@ -98,9 +98,11 @@ message passes another.
   goes first.
 
 A node acts on a message when it takes it from the link, in arrival order. It
-applies an INV at once. It starts the local drain for a SYNC at once, and the
-SYNC then waits at the head of the buffer until that drain is done. It handles
-a RESET at once and forwards it.
+applies an INV in the cycle after it takes it. It starts the local drain for a
+SYNC in that cycle too, and the SYNC then waits at the head of the buffer until
+that drain is done. A taken message can leave the buffer no earlier than that
+cycle and reaches the link register at its end, so the node has applied an INV
+before its neighbour can see it. It handles a RESET at once and forwards it.
 
 The ring cannot fill with injected messages. A local message leaves at least
 one free slot at its node, and forwarding only moves a message between a
@@ -113,9 +115,10 @@ Commands at the origin
 
 A command at the head of a bank queue enters the ring when the buffer rule
 allows it, the node is not fenced after a reset, and no RESET, message to send
-again or flush message of the node is waiting. kt_inv applies it locally in
-the cycle it enters, so the origin applies its INV first and starts the drain
-for its SYNC at once. A command that has to wait does not hold kt_inv, and
+again or flush message of the node is waiting. kt_inv applies it locally, or
+starts the drain for its SYNC, in the cycle after it enters. The message
+reaches the link register no earlier than the end of that cycle, so the origin
+applies its INV first. A command that has to wait does not hold kt_inv, and
 ring arrivals keep being applied meanwhile.
 
 The origin keeps its unreturned messages in a table of four entries in send
@@ -197,8 +200,9 @@ Each register bank has one flush slot beside its 8-entry command queue, for
 world and all commands. The slot always accepts, also when the queue is full,
 the ring is stopped or the node holds four unreturned messages.
 
-* The command applies locally at once. kt_inv serves the slot before any other
-  source in the cycle after it is written, and the units clear their flop-held
+* The command applies locally at once. kt_inv chooses the slot before any
+  other source in the cycle after it is written and broadcasts it in the next
+  cycle, two cycles after the write, and the units clear their flop-held
   entries in the broadcast cycle. A pending L2 set read does not delay it.
   Secure entries are therefore gone a few cycles after the APB write, well
   inside the 32 cycles of the specification.

@@ -1,9 +1,9 @@
 // Invalidation and sync unit, command side. Register commands wait in one
 // queue per bank until the ring node takes them, and world and all commands go
-// to a flush slot per bank that we apply in the cycle after the write. One
-// command is applied per cycle and broadcast to every unit: a flush, an
-// arrival from the ring or a local command as the node takes it. Every SYNC
-// sent or taken starts a drain on the epoch.
+// to a flush slot per bank. One command per cycle is chosen (a flush, an
+// arrival from the ring or a local command as the node takes it), and every
+// SYNC sent or taken starts a drain on the epoch. Both go through one register
+// to the units, so a flush reaches them two cycles after its write.
 module kt_inv
   import kt_pkg::*;
 (
@@ -148,20 +148,51 @@ module kt_inv
   // sending it applies nothing.
 
   logic take_fire;
+  logic apply_next;
+  inv_cmd_t apply_cmd_next;
+  logic drain_start_next;
+
+  always_comb begin
+    take_fire = ring.take_valid && can_apply;
+    apply_next = rst_n && (flush_now || (take_fire && ring.take_cmd.op != CMD_SYNC)
+        || (send_fire && !from_slot && send_cmd.op != CMD_SYNC));
+    if (flush_now) apply_cmd_next = in_cmd_q;
+    else if (take_fire) apply_cmd_next = ring.take_cmd;
+    else apply_cmd_next = send_cmd;
+    drain_start_next = (take_fire && ring.take_cmd.op == CMD_SYNC)
+        || (send_fire && send_cmd.op == CMD_SYNC);
+  end
+
+  // Broadcast register. The choice above comes late in the cycle, and the
+  // units start deep logic on apply, so they get it one cycle later from flops.
+  // The drain start takes the same register to stay behind every older apply.
+  // The node forwards a taken arrival no earlier than the cycle after it, so
+  // the local apply still comes first.
+
+  logic apply_q;
+  inv_cmd_t apply_cmd_q;
+  logic drain_start_q;
   logic apply;
   inv_cmd_t apply_cmd;
   logic drain_start;
 
-  always_comb begin
-    take_fire = ring.take_valid && can_apply;
-    apply = rst_n && (flush_now || (take_fire && ring.take_cmd.op != CMD_SYNC)
-        || (send_fire && !from_slot && send_cmd.op != CMD_SYNC));
-    if (flush_now) apply_cmd = in_cmd_q;
-    else if (take_fire) apply_cmd = ring.take_cmd;
-    else apply_cmd = send_cmd;
-    drain_start = (take_fire && ring.take_cmd.op == CMD_SYNC)
-        || (send_fire && send_cmd.op == CMD_SYNC);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apply_q <= 1'b0;
+      drain_start_q <= 1'b0;
+    end else begin
+      apply_q <= apply_next;
+      drain_start_q <= drain_start_next;
+    end
   end
+
+  always_ff @(posedge clk) begin
+    if (apply_next) apply_cmd_q <= apply_cmd_next;
+  end
+
+  assign apply = rst_n && apply_q;
+  assign apply_cmd = apply_cmd_q;
+  assign drain_start = drain_start_q;
 
   // Epoch
 
@@ -214,5 +245,6 @@ module kt_inv
   assign cmd.sync_done = ring.sync_done;
   assign cmd.ring_reset = ring.ring_reset;
 
-  assign idle = !in_valid_q && count == '0 && slot_valid == '0 && drains_idle && ring.idle;
+  assign idle = !in_valid_q && count == '0 && slot_valid == '0 && !apply_q && !drain_start_q &&
+      drains_idle && ring.idle;
 endmodule

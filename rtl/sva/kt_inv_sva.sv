@@ -20,8 +20,13 @@ module kt_inv_sva
     input inv_cmd_t send_cmd,
     input logic take_valid,
     input logic take_ready,
+    input logic apply_next,
+    input inv_cmd_t apply_cmd_next,
+    input logic drain_start_next,
     input logic apply,
     input inv_cmd_t apply_cmd,
+    input logic drain_start,
+    input logic idle,
     input logic epoch,
     input logic [CONSUMERS-1:0][1:0] pending,
     input logic [3:0] waiting,
@@ -46,6 +51,9 @@ module kt_inv_sva
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !apply && !send_valid && !take_ready);
 
+  a_reset_clears_broadcast :
+  assert property (@(posedge clk) !rst_n |=> !apply && !drain_start);
+
   // Commands from the registers
   a_command_known :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -69,17 +77,38 @@ module kt_inv_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       flush != '0 |-> push == '0 && pop == '0 && slot_sent == '0);
 
-  // One apply per cycle, and a flush goes first in the cycle after its write
+  // One action per cycle, and a flush goes first in the cycle after its write
   a_one_action :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({flush_now, send_fire, take_fire}));
 
   a_flush_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && is_flush |=> apply && apply_cmd.op == $past(
+      cmd_valid && is_flush |=> apply_next && apply_cmd_next.op == $past(
       cmd.op
-  ) && apply_cmd.world == $past(
+  ) && apply_cmd_next.world == $past(
       cmd.world
   ));
+
+  // Broadcast register
+  a_apply_one_late :
+  assert property (@(posedge clk) disable iff (!rst_n) apply_next |=> apply && apply_cmd == $past(
+      apply_cmd_next
+  ));
+
+  a_no_apply_unchosen :
+  assert property (@(posedge clk) disable iff (!rst_n) !apply_next |=> !apply);
+
+  a_drain_start_one_late :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_start_next |=> drain_start);
+
+  a_no_drain_start_unchosen :
+  assert property (@(posedge clk) disable iff (!rst_n) !drain_start_next |=> !drain_start);
+
+  a_apply_apart_from_drain_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !(apply && drain_start));
+
+  a_busy_until_broadcast :
+  assert property (@(posedge clk) disable iff (!rst_n) apply || drain_start |-> !idle);
 
   a_no_offer_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n) flush_now |-> !send_valid && !take_ready);

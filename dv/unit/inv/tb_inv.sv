@@ -24,6 +24,8 @@ module tb_inv;
     bit epoch;
   } work_t;
 
+  // A drain starts in the cycle after its SYNC handshake, when the broadcast
+  // register passes it to kt_inv_drain
   typedef struct {
     longint start;
     bit bumped;
@@ -156,6 +158,11 @@ module tb_inv;
   longint last_flush_write;
   longint last_flush_apply;
 
+  // Choice of the last sample, which the broadcast register shows now
+  bit due_apply;
+  inv_cmd_t due_cmd;
+  bit due_flush;
+
   // Fields each opcode uses, from the command table of the interface specification
   function automatic bit same_command(inv_cmd_t seen, inv_cmd_t expected);
     if (seen.op !== expected.op || seen.world !== expected.world) return 0;
@@ -258,6 +265,9 @@ module tb_inv;
       passed_over[bank] = 0;
     end
     flush_waiting = 0;
+    due_apply = 0;
+    due_cmd = '0;
+    due_flush = 0;
     arrivals.delete();
     drains.delete();
     drains_ended = 0;
@@ -461,7 +471,7 @@ module tb_inv;
       end
 
       // Idle, against the model before this cycle's handshakes
-      model_done = model_empty() && drains_ended == drains.size() && ring.idle;
+      model_done = model_empty() && !due_apply && drains_ended == drains.size() && ring.idle;
       check(idle === model_done, $sformatf(
             "idle %b, expected %b (queues %0d %0d, drains %0d of %0d)",
             idle,
@@ -505,20 +515,23 @@ module tb_inv;
           expect_apply = 1;
           expected_cmd = ring.send_cmd;
         end
-        if (ring.send_cmd.op == CMD_SYNC) drains.push_back('{cycle, 0, 1});
+        if (ring.send_cmd.op == CMD_SYNC) drains.push_back('{cycle + 1, 0, 1});
       end
       if (take_fire) begin
         taken_count++;
         void'(arrivals.pop_front());
-        if (ring.take_cmd.op == CMD_SYNC) drains.push_back('{cycle, 0, 0});
+        if (ring.take_cmd.op == CMD_SYNC) drains.push_back('{cycle + 1, 0, 0});
       end
-      check(seen_apply[0] === expect_apply, $sformatf(
-            "apply %b, expected %b", seen_apply[0], expect_apply));
-      if (seen_apply[0] && expect_apply)
-        check(same_command(seen_cmd[0], expected_cmd), $sformatf(
-              "applied %s, expected %s", show(seen_cmd[0]), show(expected_cmd)));
+      check(seen_apply[0] === due_apply, $sformatf("apply %b, expected %b", seen_apply[0], due_apply
+            ));
+      if (seen_apply[0] && due_apply)
+        check(same_command(seen_cmd[0], due_cmd), $sformatf(
+              "applied %s, expected %s", show(seen_cmd[0]), show(due_cmd)));
       if (seen_apply[0]) apply_count++;
-      if (flush_waiting) last_flush_apply = seen_apply[0] ? cycle : -1;
+      if (due_flush) last_flush_apply = seen_apply[0] ? cycle : -1;
+      due_apply = expect_apply;
+      due_cmd   = expected_cmd;
+      due_flush = flush_waiting;
 
       // The flush written last cycle takes effect now
       if (flush_waiting) begin
@@ -659,10 +672,10 @@ module tb_inv;
     check(accepted, $sformatf("bank %0d op %0d not accepted", world, op));
   endtask
 
-  // The apply of a flush is seen one sample after its write
+  // The apply of a flush is seen two samples after its write
   task automatic check_flush_applied(string label);
-    @(negedge clk);
-    check(last_flush_apply == last_flush_write + 1, $sformatf(
+    repeat (2) @(negedge clk);
+    check(last_flush_apply == last_flush_write + 2, $sformatf(
           "%s: flush written in cycle %0d, applied in cycle %0d",
           label,
           last_flush_write,
@@ -793,7 +806,7 @@ module tb_inv;
   endtask
 
   // A secure flush with both queues full, arrivals waiting and the ring taking
-  // nothing is applied in the cycle after its write
+  // nothing is applied two cycles after its write
   task automatic test_flush_priority();
     begin_test("inv_flush_priority");
     set_quiet_ring();
