@@ -68,6 +68,11 @@ Test                       Stimulus and checks
                            accept and one that arrives while stopped
 ``qch_random``             Entry and exit at random times under traffic,
                            commands, syncs and ring traffic
+``ring_flush_arrival``     World flushes of both banks written one cycle
+                           later in each trial against back-to-back ring
+                           INVs. Every INV leaves once in arrival order,
+                           the flushed world walks again, the other world
+                           keeps its entries and syncs complete
 =========================  =================================================
 
 The testbench never stops ``clk`` while the instance is stopped, so QACTIVE

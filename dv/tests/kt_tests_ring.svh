@@ -725,6 +725,149 @@ task automatic test_ring_instance_reset();
   check_changes_covered();
 endtask
 
+// The invalidation tests are included after this file, so their page type is declared ahead
+typedef struct inv_page_t;
+
+localparam int RING_FLUSH_ARRIVALS = 8;
+localparam int RING_FLUSH_OFFSETS = 24;
+
+// Ring INVs of other origins seen leaving on ring_out, as number and origin
+bit [9:0] ring_flush_forwarded[$];
+logic ring_flush_req_last = 1'b0;
+
+always @(posedge clk) begin
+  if (rst_n && ring_out_req && !ring_flush_req_last && ring_out_data[1:0] == 2'd1 &&
+      ring_out_data[3:2] != node_id) begin
+    ring_flush_forwarded.push_back(ring_out_data[11:2]);
+  end
+  ring_flush_req_last <= rst_n && ring_out_req;
+end
+
+function automatic bit same_messages(bit [9:0] seen[$], bit [9:0] expected[$]);
+  if (seen.size() != expected.size()) return 1'b0;
+  foreach (seen[i]) if (seen[i] != expected[i]) return 1'b0;
+  return 1'b1;
+endfunction
+
+// World flushes of both banks are written while the last model node offers ring INVs back to
+// back. The write moves one cycle per trial against the first offer, so some flush applies in
+// the cycle an arrival is offered and the arrival must wait a cycle. One arrival covers a page
+// of the other world, so a lost or repeated arrival shows in the reads as well as on ring_out.
+task automatic test_ring_flush_arrival();
+  directed_stream_t streams_by_world[2];
+  inv_page_t kept[2];
+  int unsigned forwarded_before;
+
+  inv_begin();
+  set_table_latency(5, 15);
+  set_down_latency(5, 15);
+  ring.set_delays(1, 1, 0, 4);
+  ring.take_delay_max = 0;
+  streams_by_world[0] = directed_stream(1'b0, 8'd12, 1'b1, 1'b1, 16'd12, 14'd12);
+  streams_by_world[1] = directed_stream(1'b1, 8'd12, 1'b1, 1'b1, 16'd12, 14'd12);
+  kept[0] = inv_map(streams_by_world[0]);
+  kept[1] = inv_map(streams_by_world[1]);
+  ring_flush_forwarded.delete();
+  forwarded_before = ring.forwarded_by_instance[1];
+
+  for (int trial = 0; trial < 2 * RING_FLUSH_OFFSETS; trial++) begin
+    bit world;
+    int offset;
+    inv_page_t flushed;
+    inv_page_t covered;
+    bit [9:0] expected[$];
+    int unsigned uids[$];
+    int unsigned ticket;
+    int unsigned reads_before;
+    world   = trial[0];
+    offset  = trial / 2;
+
+    // Entries to flush, to invalidate from the ring and to keep
+    flushed = inv_map(streams_by_world[world]);
+    covered = inv_map(streams_by_world[!world]);
+    void'(inv_read(0, 4'd1, flushed));
+    void'(inv_read(1, 4'd1, covered));
+    void'(inv_read(2, 4'd1, kept[!world]));
+    wait_quiet();
+    flushed = inv_remap(flushed);
+    covered = inv_remap(covered);
+
+    // Arrivals, all queued at the last model node
+    for (int index = 0; index < RING_FLUSH_ARRIVALS; index++) begin
+      int unsigned uid;
+      expected.push_back({ring.next_seq[2], ring.origin_of(2)});
+      if (index == RING_FLUSH_ARRIVALS / 2) begin
+        ring.inject_inv(2, kt_ref_sync_pkg::OP_INV_S1_ADDR, !world, inv_page_number(covered.va),
+                        16'd12, 14'd12, 8'h0, uid);
+      end else begin
+        ring.inject_inv(2, kt_ref_sync_pkg::OP_INV_S1_ADDR, 1'($urandom),
+                        29'h1F00_0000 | 29'(trial * RING_FLUSH_ARRIVALS + index), 16'hFFFF,
+                        14'h3FFF, 8'h0, uid);
+      end
+      uids.push_back(uid);
+    end
+
+    // Flush write at the chosen offset from the first offer
+    while (ring_in_req !== 1'b1) @(posedge clk);
+    repeat (offset) @(posedge clk);
+    ticket = inv_post_op(world, kt_ref_sync_pkg::OP_INV_WORLD);
+    inv_collect(ticket);
+
+    foreach (uids[index]) begin
+      bit done;
+      ring.wait_returned(uids[index], 20000, done);
+      directed_check(
+          done, $sformatf(
+          "ring_flush_arrival: trial %0d, arrival %0d did not come back to its origin", trial, index
+          ));
+    end
+    directed_check(same_messages(ring_flush_forwarded, expected), $sformatf(
+                   "ring_flush_arrival: trial %0d forwarded %p, expected %p",
+                   trial,
+                   ring_flush_forwarded,
+                   expected
+                   ));
+    ring_flush_forwarded.delete();
+    inv_sync(world);
+
+    // The other world keeps its entry without a walk
+    reads_before = table_reads_world[!world];
+    void'(inv_read(2, 4'd2, kept[!world], 12'h100));
+    void'(inv_read(3, 4'd2, kept[!world], 12'h100));
+    wait_quiet();
+    directed_check(table_reads_world[!world] == reads_before, $sformatf(
+                   "ring_flush_arrival: trial %0d, %0d table reads of world %0d for a kept page",
+                   trial,
+                   table_reads_world[!world] - reads_before,
+                   !world
+                   ));
+
+    // The flushed page and the page named by the arrival walk to their new mappings
+    reads_before = table_reads_world[world];
+    void'(inv_read(0, 4'd3, flushed, 12'h080));
+    wait_quiet();
+    directed_check(
+        table_reads_world[world] > reads_before, $sformatf(
+        "ring_flush_arrival: trial %0d, flushed page of world %0d did not walk", trial, world));
+    reads_before = table_reads_world[!world];
+    void'(inv_read(1, 4'd3, covered, 12'h080));
+    wait_quiet();
+    directed_check(table_reads_world[!world] > reads_before, $sformatf(
+                   "ring_flush_arrival: trial %0d, page of the arrival did not walk", trial));
+  end
+
+  directed_check(
+      ring.forwarded_by_instance[1] - forwarded_before == 2 * RING_FLUSH_OFFSETS * RING_FLUSH_ARRIVALS,
+      $sformatf(
+      "ring_flush_arrival: %0d INVs forwarded, expected %0d",
+      ring.forwarded_by_instance[1] - forwarded_before,
+      2 * RING_FLUSH_OFFSETS * RING_FLUSH_ARRIVALS
+      ));
+  inv_sync(1'b0);
+  inv_sync(1'b1);
+  wait_ring_idle();
+endtask
+
 `KT_TEST(rand_inv_sync)
 `KT_TEST(ring_own_inv_reset)
 `KT_TEST(dr20_early_sync)
@@ -732,3 +875,4 @@ endtask
 `KT_TEST(ring_neighbour_reset_sync)
 `KT_TEST(ring_reset_outstanding)
 `KT_TEST(ring_instance_reset)
+`KT_TEST(ring_flush_arrival)
