@@ -36,7 +36,7 @@ APB wait state at the exit, and that QACTIVE is high whenever one of its terms
 can be seen at the ports. Work that the ports cannot show, such as a queued
 command or a fault record, is left to the directed tests that create it.
 
-The reset and Q-Channel tests are these.
+The reset, Q-Channel and ring-collision tests are these.
 
 =========================  =================================================
 Test                       Stimulus and checks
