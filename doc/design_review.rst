@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported the faults they could
-show. A second reading of the plan added DR-17 to DR-21. The table keeps each
+show. A second reading of the plan added DR-17 to DR-21, and the raster
+trace and the first synthesis of the whole design added DR-22 and DR-23. The table keeps each
 failing case, its severity, the fix now in the design and the test or run
 that covers it. "Not covered yet" means that the part is not built in this
 release, and the case is in the test plan for that part.
@@ -109,7 +110,8 @@ release, and the case is in the test plan for that part.
      - Prefetch distance of 1 to 7 from the descriptor, and the raster trace
        uses 2 MiB stage-2 pages.
      - ``raster_trace`` (top, measured with PFDIST 2 over CTU rows 3 to 5),
-       and ``raster_4k_s1`` and ``raster_4k_s2`` (4 KiB frame buffers with
+       ``make raster-frame`` (the same trace over the whole frame), and
+       ``raster_4k_s1`` and ``raster_4k_s2`` (4 KiB frame buffers with
        PFDIST 2 over rows 3 and 4 and PFDIST 5 over row 3, reported without
        a target)
    * - DR-12
@@ -198,3 +200,22 @@ release, and the case is in the test plan for that part.
        of ``tb_inv``, in which with both queues full, the node taking nothing
        and arrivals waiting, the flush is broadcast two cycles after its
        write
+   * - DR-22
+     - At the raster trace rate the client's W channel is busy every cycle.
+       Once a walk has held the writes, W runs about ten writes behind AW,
+       and an 8-entry W order queue stays full, so every later write hit
+       waits 3 to 8 cycles for a free entry.
+     - high
+     - The W order queue holds 16 writes, twice the pending queue.
+     - ``w_lag_hits`` of ``tb_utlb``, ``raster_trace`` (top)
+   * - DR-23
+     - The invalidation broadcast was decided late in its cycle from the
+       ring node's state and read by every unit in the same cycle, which
+       failed 425 MHz by 304 ps in ``make synth``.
+     - high
+     - kt_inv registers the apply, its command and the drain start, so
+       every unit starts from a flop and every apply and epoch step moves
+       one cycle later together.
+     - ``inv_flush_priority`` of ``tb_inv`` and the assertions of the kt_inv
+       checker, the invalidation, ring and flush tests at the top, and
+       ``make synth``

@@ -275,8 +275,9 @@ With ``make JOBS=2 TESTS="tb_utlb tb_l2tlb tb_ptw tb_ctx" test`` followed by
 ``verilator_coverage`` counts a cover point once for every checker instance
 path. After a full ``make test`` the points above therefore appear twice, once
 under their unit testbench and once under ``tb_top``, and the top-level tests
-must hit the second copy as well. The ``tb_top`` copies of these 28 points
-have not been measured yet.
+must hit the second copy as well. A full ``make ci`` run of this release
+reported 96 of 96 cover points hit, together with 100.0% of lines (1,460)
+and 97.2% of branches (4,415 of 4,541).
 
 Mutants
 -------
