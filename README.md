@@ -68,9 +68,9 @@ The ports, registers and memory formats are specified in
 
 The tools are Verilator 5, slang, Verible, Yosys with `read_slang`,
 SymbiYosys, rumur and the OpenROAD flow scripts for ASAP7. `.ci/run` installs
-the Debian packages it needs and runs `make ci`. One clean run of `bash .ci/run` took
-about 34 minutes on 8 cores that other jobs were sharing, against the aim of
-half an hour. The mutants run beside the tests, and each testbench is built
+the Debian packages it needs and runs `make ci`. One clean run of
+`bash .ci/run` took about 31 minutes on 8 cores that a synthesis run was
+sharing, against the aim of half an hour. The mutants run beside the tests, and each testbench is built
 once.
 
 ## Measured results
