@@ -93,8 +93,8 @@ once.
 | Raster trace, 4 KiB pages at both stages: hit rate, SRAM bank (macro) enables, stalls | none | 51.46%, 0.631 (2.41), 92.7% | `make test` (raster_4k_s2) |
 | Four first translations of uncached streams on four ports, stages off, 250-cycle memory | within L + 32 cycles | 277 cycles, bound 283 (L = 251) | `make test` (desc_overlap) |
 | Secure-world flush with both queues full and ring traffic, normal entries kept | within 32 cycles | no secure entry used by the earliest probe, 2 cycles after the write, and no normal entry lost | `make test` (secure_flush_target, dr13_queued_flush, dr21_flush_stopped_ring) |
-| Clock on ASAP7, slow corner, before placement | 425 MHz | missed, worst slack -303.9 ps (see Synthesis) | `make synth` |
-| Cells of the full-size design, with the way macros | none | 701,330 and 8 `fakeram7_128x64` | `make synth` |
+| Clock on ASAP7, slow corner, before placement | 425 MHz | met, worst slack +226.2 ps (see Synthesis) | `make synth` |
+| Cells of the full-size design, with the way macros | none | 710,761 and 8 `fakeram7_128x64` | `make synth` |
 | Line, branch and cover-point coverage of the RTL | 90% of lines and branches, every cover point | lines 100.0% (1,460), branches 97.2% (4,415 of 4,541), cover points 96 of 96 | `make coverage` |
 | Ring and pipeline models | pass | pass, 6,186,383 and 51,164 states | `make model` |
 
@@ -147,8 +147,7 @@ maps every kept module onto the ASAP7 cells, with the clock period as its delay
 target, and the log shows it as "Extracting gate netlist ... Executed ABC" once
 per module. The flow runs as a serial make, because the stock Makefile starts
 two Yosys runs on the same files under `make -j`, and Yosys uses at most
-`SYNTH_THREADS` threads (3 by default). A run took 57 minutes of Yosys on a
-shared 8-core machine and peaked at 1.5 GB.
+`SYNTH_THREADS` threads (3 by default) and peaked at about 2 GB.
 
 `make synth SYNTH_TOP=<unit>` synthesizes one unit alone with
 `syn/unit.sdc`, which gives every port 30% of the period on each side because
@@ -156,39 +155,35 @@ the neighbours are absent. Such a run is only a quick check of the unit's own
 flop-to-flop paths, and the figures below all come from the full design.
 
 We ran `make synth` on this release's full-size RTL, kt_inv, its ring node and
-kt_power included. It gave 701,330 cells with the eight `fakeram7_128x64` way
+kt_power included. It gave 710,761 cells with the eight `fakeram7_128x64` way
 macros, no latch other than the enable latches of the seven clock gates, and
-no undriven, multiply driven or looped net in Yosys's check. Timing is not
-met. The worst slack is -303.9 ps (total -365,550 ps) with the `node_id` strap
-cut as a static input, and -960.6 ps before that cut. The strap figure was
-timed again on the same netlist after the exception was added to
-`syn/constraints.sdc`.
+no undriven, multiply driven or looped net in Yosys's check. 425 MHz is met at
+the slow corner with a worst slack of +226.2 ps and no negative slack, with
+the `node_id` strap cut from timing as a static input. The run took 65
+minutes on a shared 8-core machine.
 
 | Unit | Cells | Worst slack | Logic levels | Worst path |
 |---|---|---|---|---|
-| kt_utlb, port 0 to 3 | 107,890 to 109,232 each | -225.3 to -303.9 ps | 48 to 50 | ring origin table to the write pending queue |
-| kt_l2tlb | 134,231 | -33.1 ps | 42 | ring origin table to the superpage LRU bits |
-| kt_power | in the top level | +256.1 ps | 4 | `t_bvalid` to a clock-gate enable latch |
-| kt_top glue | 5,682 | +183.2 ps | 5 | `ring_out_ack` to `qactive` |
-| kt_ctx | 24,257 | +517.8 ps | 30 | ring origin table to a fetch stale flag |
-| kt_ptw with kt_pwc | 78,383 | +546.4 ps | 27 | ring origin table to the walk slot table |
-| kt_inv | 6,958 in its queues | +759.2 ps | 14 | `apb_pprot[1]` to the command input register |
+| kt_top glue and kt_power | 5,950 | +226.2 ps | 5 | `ring_in_req` to `qactive` |
+| kt_power | in the top level | +255.0 ps | 4 | `t_bvalid` to a clock-gate enable latch |
+| kt_utlb, port 0 to 3 | 110,496 to 112,112 each | +552.5 to +573.8 ps | 35 | read context register to the write pending queue |
+| kt_l2tlb | 133,108 | +584.7 ps | 35 | lookup operation register to the valid flops |
+| kt_inv | 7,273 in its queues | +762.3 ps | 14 | `apb_pprot[1]` to the command input register |
 | kt_regs | 2,567 | +931.4 ps | 10 | `apb_paddr[2]` to a world register |
+| kt_ptw with kt_pwc | 78,383 | +1,181.1 ps | 10 | `t_rid[0]` to the fetch data register |
 | kt_inv_ring | 4,326 | +1,206.0 ps | 21 | origin table to its sequence counter |
-| kt_fault | 9,784 | +1,320.5 ps | 8 | `t_bid[2]` to a fault queue producer index |
+| kt_fault | 9,547 | +1,320.5 ps | 8 | `t_bid[2]` to a fault queue producer index |
+| kt_ctx | 24,257 | +1,358.1 ps | 20 | walker answer index to a port's written flag |
 
-The micro-TLB counts cover its kept modules, and its own glue, kt_inv's
-command logic and drain, and kt_power are flattened into the top level's
-5,682 cells. Every failing path is the invalidation broadcast. A ring arrival
-or the origin table decides within the cycle whether kt_inv takes an arrival or
-sends a local command, and kt_inv turns that into the `apply` pulse that every
-unit reads in the same cycle. That net reaches about 990 ps (337 ps of it is
-the unbuffered fan-out before placement), kt_ctx marks its descriptor answer
-stale from it by 1,390 ps, and the micro-TLB carries that answer through its
-read pipe, page table and write pending queue. The fix we propose is to
-register `apply`, its command and the drain start in kt_inv, so that every
-apply and every epoch step moves one cycle later together. It changes the
-cycle-level behaviour of the invalidation pipeline and has not been made.
+The micro-TLB counts cover its kept modules. Its own glue, kt_inv's command
+logic and drain, and kt_power are flattened into the top level's cells.
+
+An earlier run on this release, before kt_inv registered its broadcast,
+failed with a worst slack of -303.9 ps. There the ring node's state decided
+within the cycle whether kt_inv took an arrival or sent a local command, and
+every unit started deep logic on the resulting `apply` in the same cycle
+(design review DR-23). kt_inv now registers `apply`, its command and the drain
+start, so every apply and every epoch step moves one cycle later together.
 
 Placement, routing, the fast corner and hold have not been run (see known
 issues).
@@ -216,12 +211,8 @@ built yet, with its reason.
 - With 4 KiB pages at both stages the walker, not the micro-TLB, bounds the
   trace (design review DR-14). `raster_4k_s2` reports this variant without a
   target.
-- `make synth` misses 425 MHz at the slow corner by 303.9 ps (see
-  Synthesis). Every failing path runs from the ring node through kt_inv's
-  same-cycle `apply` broadcast into kt_l2tlb and the micro-TLBs. The proposed
-  register stage on the broadcast in kt_inv has not been made.
 - The micro-TLB stays close to its earlier size of about 114,000 cells, with
-  107,890 to 109,232 cells per instance in `make synth`, because each pending
+  110,496 to 112,112 cells per instance in `make synth`, because each pending
   entry still holds the request's descriptor set.
 - There is no `make pnr` target yet. `syn/config.mk` holds the floorplan
   settings and both corners, and `syn/constraints.sdc` gives every port
