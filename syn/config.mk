@@ -44,6 +44,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan, for the layout run
 export CORE_UTILIZATION ?= 40
+
+# kt_ctx alone has about 13,800 interface pins, more than the edge of its
+# die takes on one layer pair at two tracks a pin. Its pins use two layer
+# pairs at one track, on a slightly larger die.
+ifeq ($(KT_TOP),kt_ctx)
+  export IO_PLACER_H = M4 M6
+  export IO_PLACER_V = M5 M7
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+  export CORE_UTILIZATION = 30
+endif
 export MACRO_PLACE_HALO = 2 2
 
 # The resets are buffered from placement on, so a layout times them
