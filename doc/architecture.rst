@@ -527,6 +527,26 @@ once its own drain has ended. The origin table removes at most one entry a
 cycle, so a sync whose completion meets an INV return completes a cycle
 later.
 
+Faults
+------
+
+kt_fault takes fault records from the four ports and from the walker. Each
+source has a two-record buffer, and a round-robin arbiter moves one record a
+cycle into the slot of its world. A world holds one record in its slot and
+has at most one record write in flight, so every write lands at ``FQ_PROD``
+and a failed write leaves no hole in the queue. The two worlds take turns on
+the AW and W channels of the table port and use the world as AWID.
+
+The full flag of each world is registered from ``FQ_PROD``, ``FQ_CONS`` and
+``FQ_SIZE``, which keeps the index compare out of the issue decision. In a
+record's first cycle in its slot the flag therefore still shows the queue of
+the cycle before. A record that sees the flag set waits one more cycle and is
+dropped with ``OVERFLOW`` only if the flag is still set. Without that wait, a
+``FQ_CONS`` write that takes effect in the record's first cycle would lose the
+record although the queue has room. The wait costs one cycle only for a
+record that meets a full queue. *Keene-TLB interface specification*, section
+*Fault queue*, gives the rule as software sees it.
+
 Power
 -----
 

@@ -516,15 +516,15 @@ of another node, and each bank clears its own copy.
 Fault queue
 ~~~~~~~~~~~
 
-Each world has a queue of ``2^FQ_SIZE`` records of 32 bytes at
-``FQ_BASE`` (aligned to its size), written with ``t_awprot[1]`` = the world.
-A record is written at ``FQ_BASE + 32 * FQ_PROD`` and ``FQ_PROD`` advances
-after an OKAY write response. The queue is full when ``FQ_PROD + 1`` equals
-``FQ_CONS`` modulo the size. A record that finds the queue full or the
-internal buffer full is dropped and sets ``OVERFLOW``. A write that returns an
-error sets ``WRITE_ERROR`` and the record is dropped. The world's interrupt
-is high while ``FQ_ENABLE`` is set and ``FQ_PROD`` differs from ``FQ_CONS``.
-Records are written only while ``FQ_ENABLE`` is set.
+Each world has a queue of ``2^FQ_SIZE`` records of 32 bytes at ``FQ_BASE``
+(aligned to its size), written with ``t_awprot[1]`` = the world. A record is
+written at ``FQ_BASE + 32 * FQ_PROD`` and ``FQ_PROD`` advances after an OKAY
+write response. The queue is full when ``FQ_PROD + 1`` equals ``FQ_CONS``
+modulo the size. A record that finds the queue full or the internal buffer
+full is dropped and sets ``OVERFLOW``, as described below. A write that
+returns an error sets ``WRITE_ERROR`` and the record is dropped. The world's
+interrupt is high while ``FQ_ENABLE`` is set and ``FQ_PROD`` differs from
+``FQ_CONS``. Records are written only while ``FQ_ENABLE`` is set.
 
 Records come from the four client ports and from the walker, and several can
 arrive in one cycle. The block holds up to two records per source, one record
@@ -539,11 +539,24 @@ leaves no gap in the queue. A write response other than OKAY (SLVERR, DECERR
 or EXOKAY) sets ``WRITE_ERROR``, drops the record and leaves ``FQ_PROD``
 unchanged. ``FQ_PROD`` advances in the cycle after an OKAY response.
 
-The full check is made when a record is about to be written, with the value
-of ``FQ_CONS`` at that time. A record is taken only while ``FQ_ENABLE`` of its
-world is set, and a buffered record is dropped if ``FQ_ENABLE`` is clear when
-its turn comes. Neither drop sets ``OVERFLOW``. A write that has already
-started completes and advances ``FQ_PROD`` as usual.
+A record's turn is the first cycle in which it waits in its world's slot for
+the write channels. When the writer holds no other record, a record that
+reaches the writer in cycle n has its turn in cycle n + 2. The record is
+dropped as full only if the queue is full, by ``FQ_PROD`` and ``FQ_CONS``,
+both in its turn and in the cycle before, and it is then dropped in the cycle
+after its turn. While ``FQ_CONS`` only moves forward, as it does when software
+consumes records, this is the same as a full queue in the turn: a record that
+finds room in its turn is written, and a ``FQ_CONS`` write that takes effect
+in the turn or earlier saves it. For example, with three records in a queue of
+four, software that consumes one and writes ``FQ_CONS`` in the turn of a
+fourth record gets that record written at the freed index.
+
+Only two events set ``OVERFLOW``: a record dropped as full, and a record that
+arrives while its source already holds two. A record is taken only while
+``FQ_ENABLE`` of its world is set, and a buffered record is dropped if
+``FQ_ENABLE`` is clear when its turn comes. Neither of these drops sets
+``OVERFLOW``. A write that has already started completes and advances
+``FQ_PROD`` as usual.
 
 Indexes are taken modulo the queue size. ``FQ_PROD`` always reads below
 ``2^FQ_SIZE``, and bits of ``FQ_CONS`` at and above ``FQ_SIZE`` are ignored.
@@ -553,10 +566,10 @@ that is always full. Bits of ``FQ_BASE`` from bit 5 up to bit ``4 + FQ_SIZE``
 are taken as zero. Software should change ``FQ_BASE`` and ``FQ_SIZE`` only
 while ``FQ_ENABLE`` is clear.
 
-``OVERFLOW`` and ``WRITE_ERROR`` are set within two cycles of the event. If a
-set and a write of 1 to clear fall in one cycle, the flag stays set. The
-interrupts are registered and follow ``FQ_PROD``, ``FQ_CONS`` and
-``FQ_ENABLE`` within two cycles.
+``OVERFLOW`` and ``WRITE_ERROR`` are set within two cycles of the drop or the
+write response. If a set and a write of 1 to clear fall in one cycle, the flag
+stays set. The interrupts are registered and follow ``FQ_PROD``, ``FQ_CONS``
+and ``FQ_ENABLE`` within two cycles.
 
 =====  =======  ==============================================================
 Word   Bits     Field

@@ -221,7 +221,10 @@ the proof.
 
 The run times below are the elapsed times that SymbiYosys reported for each
 job in one ``make formal`` on a shared 8-core machine under heavy load. The
-whole run took 3 minutes 41 seconds.
+whole run took 3 minutes 41 seconds. The ``kt_fault`` and ``kt_fault_lost``
+rows come from a later run of those two jobs alone
+(``make formal FORMAL_JOBS="kt_fault kt_fault_lost"``), after the full-drop
+rule changed.
 
 .. list-table::
    :header-rows: 1
@@ -272,17 +275,18 @@ whole run took 3 minutes 41 seconds.
    * - ``kt_fault`` (kt_fault, queues of 1 to 8 records)
      - ``FQ_PROD`` moves by one exactly in the cycle after each OKAY
        response of its world, never into a full queue, and reads below the
-       queue size. A record is dropped as full only when the queue was full
-       with the indexes of the previous cycle
+       queue size. A record is dropped as full only after a cycle in its
+       world's slot in which the queue was full
      - abc pdr
      - unbounded
-     - proved, 47 s
+     - proved, 25 s
    * - ``kt_fault_lost`` (kt_fault, queues of 1 to 8 records)
      - A record is written once, or held, or lost with ``OVERFLOW`` set, or
-       dropped after its world's ``FQ_ENABLE`` was cleared
+       dropped after its world's ``FQ_ENABLE`` was cleared. The full-drop
+       property of ``kt_fault`` also holds with ``FQ_CONS`` free
      - smtbmc yices
      - unbounded (induction, 2 steps)
-     - proved, 15 s
+     - proved, 13 s
    * - ``kt_utlb_queue`` (write pending queue of kt_utlb, 4 entries)
      - No departure past an earlier request of the same ID, every pushed
        request leaves exactly once, no pick names an invalid entry, the free
@@ -351,7 +355,11 @@ cycles. With mutant m24 (the world slot is not loaded on a grant)
 advances, so every queue looks full) ``kt_fault`` failed on the full-drop
 property. With a queue that does not take a sent sync off its count of syncs,
 ``kt_inv_queue`` was not proved. Before the full-drop property was added,
-``kt_fault`` passed on m25, because no record was ever written.
+``kt_fault`` passed on m25, because no record was ever written. With a
+writer that drops a record as full in its first cycle in the slot, without
+the one-cycle wait, ``kt_fault`` failed on the full-drop property after 4
+steps and ``kt_fault_lost`` was not proved (its induction step failed on the
+same property).
 
 Q-Channel and ring harnesses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -105,6 +105,7 @@ module kt_fault_formal
   logic [NUM_WORLDS-1:0][15:0] last_cons;
   logic [NUM_WORLDS-1:0][15:0] last_prod;
   logic [NUM_WORLDS-1:0] last_okay;
+  logic [NUM_WORLDS-1:0] last_held;
 
   logic [IDS-1:0] next_open;
   logic [IDS-1:0] next_done;
@@ -152,6 +153,7 @@ module kt_fault_formal
     last_cons <= cons;
     last_prod <= fq.prod;
     last_okay <= okay;
+    last_held <= dut.held_q;
     if (!rst_n) begin
       write_open <= '0;
       data_done <= '0;
@@ -316,6 +318,7 @@ module kt_fault_formal
       end
       for (int world = 0; world < NUM_WORLDS; world++) begin
         assert (!(dut.held_q[world] && dut.writing_q[world]));
+        if (dut.full_seen_q[world]) assert (dut.held_q[world]);
         if ((dut.held_q[world] || dut.writing_q[world]) && dut.slot_q[world].implicit) begin
           assert (marked_taken && marked_world == 1'(world));
         end
@@ -366,10 +369,16 @@ module kt_fault_formal
         if (okay[world]) begin
           assert (((fq.prod[world] + 1'b1 ^ cons[world]) & size_mask[world]) != '0);
         end
+      end
+    end
 
-        // A record is dropped as full only when the queue was full with the
-        // indexes of the previous cycle, because the full flag is registered
+    // A record is dropped as full only after a cycle in its slot with the
+    // queue full. The full flag is registered, and a record that sees it set
+    // waits one cycle to find out whether a CONS write has made room.
+    if (started && rst_n && !after_reset) begin
+      for (int world = 0; world < NUM_WORLDS; world++) begin
         if (dut.drop_full[world]) begin
+          assert (last_held[world]);
           assert (((last_prod[world] + 1'b1 ^ last_cons[world]) & size_mask[world]) == '0);
         end
       end

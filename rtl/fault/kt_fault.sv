@@ -200,10 +200,15 @@ module kt_fault (
 
   // Issue decision. A record of a disabled world is dropped quietly and one
   // that finds its queue full is dropped with overflow, without waiting for
-  // the write channels.
+  // the write channels. The full flag lags FQ_CONS by a cycle, so a record
+  // that sees it set waits one cycle and is dropped only if the flag is still
+  // set. Otherwise a CONS write in the record's first cycle in its slot would
+  // lose the record although the queue has room.
   logic aw_valid_q;
   logic w_valid_q;
   logic channel_free;
+  logic [NUM_WORLDS-1:0] full_wait;
+  logic [NUM_WORLDS-1:0] full_seen_q;
   logic [NUM_WORLDS-1:0] drop_full;
   logic [NUM_WORLDS-1:0] drop_disabled;
   logic [NUM_WORLDS-1:0] ready_to_issue;
@@ -215,7 +220,8 @@ module kt_fault (
     channel_free = !aw_valid_q && !w_valid_q;
     for (int world = 0; world < NUM_WORLDS; world++) begin
       drop_disabled[world] = held_q[world] && !enabled[world];
-      drop_full[world] = held_q[world] && enabled[world] && full_q[world];
+      full_wait[world] = held_q[world] && enabled[world] && full_q[world] && !full_seen_q[world];
+      drop_full[world] = held_q[world] && enabled[world] && full_q[world] && full_seen_q[world];
       ready_to_issue[world] = held_q[world] && enabled[world] && !full_q[world];
     end
     issue_valid = channel_free && ready_to_issue != '0;
@@ -258,6 +264,7 @@ module kt_fault (
       writing_q <= '0;
       prod_q <= '0;
       last_world_q <= 1'b0;
+      full_seen_q <= '0;
       aw_valid_q <= 1'b0;
       w_valid_q <= 1'b0;
       burst_world_q <= 1'b0;
@@ -275,6 +282,7 @@ module kt_fault (
       for (int world = 0; world < NUM_WORLDS; world++) begin
         if (drop_disabled[world] || drop_full[world]) held_q[world] <= 1'b0;
       end
+      full_seen_q <= full_wait;
 
       if (issue_valid) begin
         held_q[issue_world] <= 1'b0;

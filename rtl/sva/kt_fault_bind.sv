@@ -30,6 +30,7 @@ bind kt_fault kt_fault_sva u_fault_sva (
     .buffer_ready(buffer_ready),
     .arrive_record(arrive_record),
     .held(held_q),
+    .full_seen(full_seen_q),
     .drop_full(drop_full),
     .writing(writing_q),
     .grant_valid(grant_valid),

@@ -32,6 +32,7 @@ module kt_fault_sva
     input logic [NUM_PORTS:0] buffer_ready,
     input fault_rec_t arrive_record[NUM_PORTS+1],
     input logic [NUM_WORLDS-1:0] held,
+    input logic [NUM_WORLDS-1:0] full_seen,
     input logic [NUM_WORLDS-1:0] drop_full,
     input logic [NUM_WORLDS-1:0] writing,
     input logic grant_valid,
@@ -151,6 +152,7 @@ module kt_fault_sva
     logic okay;
     logic okay_before;
     logic running_before;
+    logic held_before;
     logic [15:0] prod_before;
     logic [15:0] read_before;
     logic [15:0] mask_before;
@@ -161,6 +163,7 @@ module kt_fault_sva
     always_ff @(posedge clk) begin
       okay_before <= okay;
       running_before <= rst_n;
+      held_before <= held[world];
       prod_before <= prod[world];
       read_before <= prod_read[world];
       mask_before <= size_mask[world];
@@ -184,12 +187,21 @@ module kt_fault_sva
     assert property (@(posedge clk) disable iff (!rst_n)
         okay |-> ((prod_read[world] + 1'b1 ^ cons[world]) & size_mask[world]) != '0);
 
-    // The full flag is registered, so a drop as full needs a queue that was
-    // full with the indexes of the previous cycle
+    // The full flag is registered and a record that sees it waits a cycle, so
+    // a drop as full needs a record that already sat in its slot in the
+    // previous cycle, with the queue full by that cycle's indexes
     a_full_drop_when_full :
     assert property (@(posedge clk) disable iff (!rst_n)
-        running_before && drop_full[world] |->
+        running_before && drop_full[world] |-> held_before &&
         ((read_before + 1'b1 ^ cons_before) & mask_before) == '0);
+
+    a_full_seen_held :
+    assert property (@(posedge clk) disable iff (!rst_n) full_seen[world] |-> held[world]);
+
+    // A record that saw the queue full is written after all
+    c_full_then_written :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        full_seen[world] && issue_valid && issue_world == 1'(world));
 
     // A record leaves its world slot by a write, or dropped with OVERFLOW, or
     // dropped quietly while its world is disabled, and a new one never lands

@@ -16,6 +16,10 @@ module tb_fault;
   localparam int SOURCE_RECORDS = 2;
   localparam int WORLD_RECORDS = 2;
 
+  // Cycles from a record's arrival at an idle writer to the first cycle it
+  // spends in its world slot, whose FQ_CONS decides whether the queue is full
+  localparam int TURN_CYCLES = 2;
+
   typedef enum {
     NOT_TAKEN,
     PENDING,
@@ -138,6 +142,8 @@ module tb_fault;
   int test_start_cycle;
 
   presented_t presented[int];
+  int arrive_cycle[int];
+  logic [NUM_WORLDS-1:0][INDEX_WIDTH-1:0] cons_seen[int];
   int next_serial;
   int stream_count[NUM_SOURCES][NUM_WORLDS];
   int last_order[NUM_SOURCES][NUM_WORLDS];
@@ -170,6 +176,11 @@ module tb_fault;
 
   function automatic logic [INDEX_WIDTH-1:0] size_mask(int world);
     return INDEX_WIDTH'((33'd1 << world_config[world].fq_log2_size) - 1);
+  endfunction
+
+  function automatic bit queue_full(int world, logic [INDEX_WIDTH-1:0] prod,
+                                    logic [INDEX_WIDTH-1:0] cons_value);
+    return (((prod + 1'b1) ^ cons_value) & size_mask(world)) == '0;
   endfunction
 
   function automatic logic irq_model(int world);
@@ -297,6 +308,7 @@ module tb_fault;
     int serial = serial_of(record.addr[SERIAL_BITS-1:0]);
     bit world = record.world;
     if (presented.exists(serial)) fail($sformatf("serial %0d presented twice", serial));
+    arrive_cycle[serial] = cycle;
     if (world_config[world].fault_enable) begin
       presented[serial] = '{record, source, stream_count[source][world], PENDING};
       stream_count[source][world]++;
@@ -512,6 +524,7 @@ module tb_fault;
       end
 
       // Records and bus traffic
+      for (int world = 0; world < NUM_WORLDS; world++) cons_seen[cycle][world] = cons[world];
       for (int source = 0; source < NUM_SOURCES; source++) begin
         if (source_valid[source]) on_record(source);
       end
@@ -626,6 +639,8 @@ module tb_fault;
     first_error = "";
     test_start_cycle = cycle;
     presented.delete();
+    arrive_cycle.delete();
+    cons_seen.delete();
     for (int source = 0; source < NUM_SOURCES; source++) begin
       written_by_source[source] = 0;
       for (int world = 0; world < NUM_WORLDS; world++) begin
@@ -869,6 +884,82 @@ module tb_fault;
                    dropped[world]);
     end
     if (dropped[0] == 0 || written[0] == 0) fail("the sequence did not fill the queue");
+    check_accounting(LOSS_FLAGGED);
+    end_test();
+  endtask
+
+  // FQ_CONS moves one record on a full queue in a window of cycles around the
+  // turn of a new record. The record is dropped with OVERFLOW only if the queue
+  // is still full in its turn, and is written otherwise.
+  task automatic test_overflow_cons_race();
+    int cases[2] = '{0, 0};
+    begin_test("fault_overflow_cons_race");
+    configure(0, 1, 2);
+    configure(1, 1, 1);
+    for (int world = 0; world < NUM_WORLDS; world++) begin
+      for (int offset = -3; offset <= TURN_CYCLES + 3; offset++) begin
+        int source = $urandom_range(NUM_SOURCES - 1);
+        int serial;
+        int pulses_before;
+        bit full;
+        logic [INDEX_WIDTH-1:0] prod_before;
+        logic [INDEX_WIDTH-1:0] turn_cons;
+        fault_rec_t record;
+
+        // Fill
+        forever begin
+          if (queue_full(world, model_prod[world], cons[world])) break;
+          present_one(source, world[0]);
+          wait_quiet();
+        end
+        prod_before = model_prod[world];
+        pulses_before = overflow_pulses[world];
+
+        // Record at step 0, CONS write at step offset
+        record = make_record(source, world[0]);
+        serial = serial_of(record.addr[SERIAL_BITS-1:0]);
+        source_record[source] = record;
+        for (int step = -3; step <= TURN_CYCLES + 3; step++) begin
+          source_valid = step == 0 ? NUM_SOURCES'(1) << source : '0;
+          if (step == offset) cons[world] = cons[world] + 1'b1;
+          @(negedge clk);
+        end
+        source_valid = '0;
+        wait_quiet();
+
+        // Expected outcome from the queue as it stood in the record's turn
+        turn_cons = cons_seen[arrive_cycle[serial]+TURN_CYCLES][world];
+        full = queue_full(world, prod_before, turn_cons);
+        cases[full]++;
+        if (full) begin
+          if (presented[serial].state != PENDING || overflow_pulses[world] != pulses_before + 1 ||
+              model_prod[world] != prod_before)
+            fail($sformatf(
+                 "world %0d CONS at step %0d: record %s with %0d overflow pulses, expected a drop",
+                 world,
+                 offset,
+                 presented[serial].state.name(),
+                 overflow_pulses[world] - pulses_before
+                 ));
+        end else begin
+          if (presented[serial].state != WRITTEN || overflow_pulses[world] != pulses_before ||
+              model_prod[world] != ((prod_before + 1'b1) & size_mask(
+                  world
+              )))
+            fail($sformatf(
+                 "world %0d CONS at step %0d: record %s with %0d overflow pulses, expected a write",
+                 world,
+                 offset,
+                 presented[serial].state.name(),
+                 overflow_pulses[world] - pulses_before
+                 ));
+        end
+        expect_count($sformatf("world %0d FQ_PROD", world), int'(fq.prod[world]),
+                     int'(model_prod[world]));
+      end
+    end
+    if (cases[0] == 0 || cases[1] == 0)
+      fail($sformatf("%0d written and %0d dropped cases, expected both", cases[0], cases[1]));
     check_accounting(LOSS_FLAGGED);
     end_test();
   endtask
@@ -1203,6 +1294,7 @@ module tb_fault;
     test_awprot();
     test_prod_wrap();
     test_overflow_queue();
+    test_overflow_cons_race();
     test_overflow_buffer();
     test_write_error();
     test_interrupts();
