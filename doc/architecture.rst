@@ -147,6 +147,20 @@ Cycle  Step
 
 An L2 hit therefore adds six cycles against a budget of eight.
 
+Nothing enters the pipeline in the cycle of an invalidation apply, because
+the superpage array uses its comparators for the invalidation in the next
+cycle. An apply in a request's arbitration cycle thus holds it back by one
+cycle, and an apply in any other cycle costs nothing. With one apply a hit is
+valid downstream in cycle 7 at worst, and the second of two requests that a
+port sends back to back (a read and a write that miss together) in cycle 8.
+Applies in every other cycle leave a single hit at cycle 7 but push that
+second request to cycle 9, past the budget. Applies in every cycle hold all
+lookups back for as long as they last. kt_inv cannot keep that up, because
+flushes come from APB writes of at least two cycles each, and ring arrivals
+and local messages each need a four-phase handshake on a ring link. The
+figures come from the test ``apply_hit_latency`` of
+``make test TESTS=tb_l2tlb``.
+
 The L2 keeps a valid bit and a 4-bit context tag of every SRAM entry in
 flops. A 16-entry context table maps a full context to its tag, which makes
 invalidation by world, VMID or ASID a flash clear. An entry belongs to the

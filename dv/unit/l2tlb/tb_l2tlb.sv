@@ -6,6 +6,12 @@ module tb_l2tlb;
   import kt_pkg::*;
 
   localparam int HIT_LATENCY = 3;
+
+  // A port's L2 request leaves its cycle-1 register and is first seen here in cycle 2 of the
+  // client transaction. Its fill reaches the port one cycle before downstream VALID, which must
+  // come by cycle 8.
+  localparam int REQUEST_CYCLE = 2;
+  localparam int DOWNSTREAM_BUDGET = 8;
   localparam int TEST_CYCLES = 60000;
   localparam int MAX_REQUESTS = 65536;
   localparam int WINDOW_BOUND = 10;
@@ -298,6 +304,7 @@ module tb_l2tlb;
     bit port_stale;
     int tag;
     bit presented;
+    int present_cycle;
     bit accepted;
     int accept_cycle;
     bit epoch;
@@ -322,6 +329,9 @@ module tb_l2tlb;
   int driving[NUM_PORTS];
   int tag_owner[NUM_PORTS][PEND_TAGS];
   int port_gap_percent;
+
+  // No request is presented before this cycle
+  int present_from;
 
   function automatic int send(int port, ctx_t ctx, logic [VPN_WIDTH-1:0] vpn, bit prefetch = 1'b0,
                               bit no_merge = 1'b0, bit port_stale = 1'b0);
@@ -771,6 +781,7 @@ module tb_l2tlb;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (driving[port] >= 0) continue;
       drive_valid[port] <= 1'b0;
+      if (cycle + 1 < present_from) continue;
       if (port_queue[port].size() > 0 && $urandom_range(99) >= port_gap_percent) begin
         int tag;
         tag = -1;
@@ -787,6 +798,7 @@ module tb_l2tlb;
           driving[port] = id;
           requests[id].tag = tag;
           requests[id].presented = 1'b1;
+          requests[id].present_cycle = cycle + 1;
           request = '0;
           request.tag = PEND_TAG_WIDTH'(tag);
           request.prefetch = requests[id].prefetch;
@@ -894,6 +906,7 @@ module tb_l2tlb;
     walker_hold = 1'b0;
     fault_enable = 1'b0;
     port_gap_percent = 0;
+    present_from = 0;
     check_round_robin = 1'b0;
     check_demand_first = 1'b0;
     round_robin_checks = 0;
@@ -1676,6 +1689,128 @@ module tb_l2tlb;
     finish_test();
   endtask
 
+  // Hits of the given pages on one port, the first presented in a known cycle and the next
+  // as soon as the port may, with applies of a command from offset first to offset last
+  // relative to it, one in every every cycles. Gives the cycles from the first presentation to
+  // the last fill.
+  task automatic timed_hits(int port, ctx_t ctx, logic [VPN_WIDTH-1:0] vpns[$], inv_cmd_t command,
+                            int first, int last, int every, output int latency);
+    int ids[$];
+    int start;
+    @(negedge clk);
+    start = cycle + 8;
+    present_from = start;
+    fork
+      begin
+        while (cycle <= start + last + 1) begin
+          inv_apply <= cycle >= start + first && cycle <= start + last &&
+              (cycle - start - first) % every == 0;
+          inv_cmd <= command;
+          @(negedge clk);
+        end
+        inv_apply <= 1'b0;
+      end
+      begin
+        foreach (vpns[index]) ids.push_back(send(port, ctx, vpns[index]));
+        foreach (ids[index]) wait_done(ids[index]);
+      end
+    join
+    present_from = 0;
+    wait_not_busy();
+    if (requests[ids[0]].present_cycle != start)
+      fail($sformatf(
+           "request presented in cycle %0d, planned for %0d", requests[ids[0]].present_cycle, start
+           ));
+    latency = 0;
+    foreach (ids[index]) begin
+      if (requests[ids[index]].walked)
+        fail($sformatf("expected an L2 hit on vpn %h", requests[ids[index]].vpn));
+      if (requests[ids[index]].fill_cycle - start > latency)
+        latency = requests[ids[index]].fill_cycle - start;
+    end
+  endtask
+
+  function automatic inv_cmd_t command_of(cmd_op_e op, logic world, logic [VPN_WIDTH-1:0] vpn);
+    command_of = '0;
+    command_of.op = op;
+    command_of.world = world;
+    command_of.vpn = vpn;
+  endfunction
+
+  // Hit latency with invalidation traffic, counted as the budget counts it: the request is
+  // first seen in cycle 2 and downstream VALID follows the fill by one cycle. One apply at any
+  // offset must keep a superpage hit, a 4 KiB hit and the second of two requests of one port
+  // (a read and a write that miss together) within the budget. Applies in every cycle hold
+  // lookups back for as long as they last, which is measured and reported.
+  task automatic test_apply_hit_latency();
+    ctx_t ctx;
+    logic [VPN_WIDTH-1:0] cases[3][$];
+    string names[3] = '{"superpage_hit", "4k_hit", "second_of_two_hits"};
+    inv_cmd_t commands[3];
+    int alone[3] = '{HIT_LATENCY, HIT_LATENCY, HIT_LATENCY + 1};
+    int worst;
+    int latency;
+    int burst;
+    start_test("apply_hit_latency");
+    ctx = context_of(0, 3, 9);
+    cases[0].push_back(page(1, 6, 0));
+    cases[1].push_back(page(0, 4, 4));
+    cases[2].push_back(page(1, 6, 0));
+    cases[2].push_back(page(0, 4, 4));
+    expect_walk(0, ctx, page(1, 6, 0), "2M fill");
+    expect_walk(0, ctx, page(0, 4, 4), "4K fill");
+
+    // Address command of another page of the world, which also starts a set read, a stream
+    // command and a flush of the other world
+    commands[0] = command_of(CMD_INV_S1_ADDR, 1'b0, page(0, 4, 100));
+    commands[1] = command_of(CMD_INV_STREAM, 1'b0, '0);
+    commands[2] = command_of(CMD_INV_WORLD, 1'b1, '0);
+
+    foreach (cases[number]) begin
+      timed_hits(number, ctx, cases[number], commands[0], -100, -100, 1, latency);
+      if (latency != alone[number])
+        fail($sformatf(
+             "%s alone took %0d cycles, expected %0d", names[number], latency, alone[number]));
+      worst = latency;
+      foreach (commands[kind]) begin
+        string line;
+        line = "";
+        for (int offset = -4; offset <= HIT_LATENCY + 1; offset++) begin
+          timed_hits(number, ctx, cases[number], commands[kind], offset, offset, 1, latency);
+          line = {line, $sformatf(" %0d", REQUEST_CYCLE + latency + 1)};
+          if (latency > worst) worst = latency;
+          if (REQUEST_CYCLE + latency + 1 > DOWNSTREAM_BUDGET)
+            fail($sformatf(
+                 "%s with a %s apply at offset %0d: downstream VALID in cycle %0d",
+                 names[number],
+                 commands[kind].op.name(),
+                 offset,
+                 REQUEST_CYCLE + latency + 1
+                 ));
+        end
+        $display("INFO apply_hit_latency %s, %s apply at offsets -4 to %0d: downstream cycle%s",
+                 names[number], commands[kind].op.name(), HIT_LATENCY + 1, line);
+      end
+      $display("MEASURE tb_l2tlb %s_one_apply downstream cycle %0d target %0d", names[number],
+               REQUEST_CYCLE + worst + 1, DOWNSTREAM_BUDGET);
+
+      // Applies in every other cycle leave a free cycle for each lookup
+      timed_hits(number, ctx, cases[number], commands[1], -6, 20, 2, latency);
+      $display("MEASURE tb_l2tlb %s_apply_every_2nd_cycle downstream cycle %0d", names[number],
+               REQUEST_CYCLE + latency + 1);
+
+      // Applies in every cycle
+      burst = 200;
+      timed_hits(number, ctx, cases[number], commands[1], -6, burst, 1, latency);
+      $display("MEASURE tb_l2tlb %s_apply_every_cycle_%0d downstream cycle %0d", names[number],
+               burst, REQUEST_CYCLE + latency + 1);
+      if (latency != burst + 1 + alone[number])
+        fail($sformatf(
+             "%s under %0d cycles of applies took %0d cycles", names[number], burst, latency));
+    end
+    finish_test();
+  endtask
+
   // A walk counts in the epoch of its start. A lookup that waits for the walker across an
   // epoch bump keeps the old epoch pending until the walker takes it, and the L2 then lets
   // that epoch go while the walk runs.
@@ -1751,6 +1886,7 @@ module tb_l2tlb;
     if (only == "" || only == "random") test_random();
     if (only == "" || only == "age_limit") test_age_limit();
     if (only == "" || only == "walk_epoch") test_walk_epoch();
+    if (only == "" || only == "apply_hit_latency") test_apply_hit_latency();
     $finish;
   end
 endmodule
