@@ -155,11 +155,11 @@ valid downstream in cycle 7 at worst, and the second of two requests that a
 port sends back to back (a read and a write that miss together) in cycle 8.
 Applies in every other cycle leave a single hit at cycle 7 but push that
 second request to cycle 9, past the budget. Applies in every cycle hold all
-lookups back for as long as they last. kt_inv cannot keep that up, because
-flushes come from APB writes of at least two cycles each, and ring arrivals
-and local messages each need a four-phase handshake on a ring link. The
-figures come from the test ``apply_hit_latency`` of
-``make test TESTS=tb_l2tlb``.
+lookups back for as long as they last. From our reading of kt_inv, it cannot
+keep that up for long, because flushes come from APB writes of at least two
+cycles each, and ring arrivals and local messages each need a four-phase
+handshake on a ring link. This rate limit has not been measured. The figures
+come from the test ``apply_hit_latency`` of ``make test TESTS=tb_l2tlb``.
 
 The L2 keeps a valid bit and a 4-bit context tag of every SRAM entry in
 flops. A 16-entry context table maps a full context to its tag, which makes
