@@ -147,6 +147,20 @@ Cycle  Step
 
 An L2 hit therefore adds six cycles against a budget of eight.
 
+Nothing enters the pipeline in the cycle of an invalidation apply, because
+the superpage array uses its comparators for the invalidation in the next
+cycle. An apply in a request's arbitration cycle thus holds it back by one
+cycle, and an apply in any other cycle costs nothing. With one apply a hit is
+valid downstream in cycle 7 at worst, and the second of two requests that a
+port sends back to back (a read and a write that miss together) in cycle 8.
+Applies in every other cycle leave a single hit at cycle 7 but push that
+second request to cycle 9, past the budget. Applies in every cycle hold all
+lookups back for as long as they last. From our reading of kt_inv, it cannot
+keep that up for long, because flushes come from APB writes of at least two
+cycles each, and ring arrivals and local messages each need a four-phase
+handshake on a ring link. This rate limit has not been measured. The figures
+come from the test ``apply_hit_latency`` of ``make test TESTS=tb_l2tlb``.
+
 The L2 keeps a valid bit and a 4-bit context tag of every SRAM entry in
 flops. A 16-entry context table maps a full context to its tag, which makes
 invalidation by world, VMID or ASID a flash clear. An entry belongs to the
@@ -526,6 +540,26 @@ forwarded SYNC therefore leaves the buffer, and an own sync completes, only
 once its own drain has ended. The origin table removes at most one entry a
 cycle, so a sync whose completion meets an INV return completes a cycle
 later.
+
+Faults
+------
+
+kt_fault takes fault records from the four ports and from the walker. Each
+source has a two-record buffer, and a round-robin arbiter moves one record a
+cycle into the slot of its world. A world holds one record in its slot and
+has at most one record write in flight, so every write lands at ``FQ_PROD``
+and a failed write leaves no hole in the queue. The two worlds take turns on
+the AW and W channels of the table port and use the world as AWID.
+
+The full flag of each world is registered from ``FQ_PROD``, ``FQ_CONS`` and
+``FQ_SIZE``, which keeps the index compare out of the issue decision. In a
+record's first cycle in its slot the flag therefore still shows the queue of
+the cycle before. A record that sees the flag set waits one more cycle and is
+dropped with ``OVERFLOW`` only if the flag is still set. Without that wait, a
+``FQ_CONS`` write that takes effect in the record's first cycle would lose the
+record although the queue has room. The wait costs one cycle only for a
+record that meets a full queue. *Keene-TLB interface specification*, section
+*Fault queue*, gives the rule as software sees it.
 
 Power
 -----
