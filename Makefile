@@ -49,27 +49,35 @@ else
   BUILD_UNITS := $(UNITS)
   BUILD_TOP := $(if $(wildcard dv/tb/*.sv),yes)
 endif
-TB_STAMPS := $(BUILD_UNITS:%=build/test/unit/%/built) $(if $(BUILD_TOP),build/test/top/built)
+# The top-level testbench is the largest build and starts first
+TB_STAMPS := $(if $(BUILD_TOP),build/test/top/built) $(BUILD_UNITS:%=build/test/unit/%/built)
 
 .PHONY: ci lint lint-files lint-verilator lint-slang lint-format elab test test-build \
   coverage formal format model raster-frame regress synth budgets pnr pnr-unit gatesim mutants \
   mutants-ci FORCE
 
-# Every stage runs even when an earlier one fails. The mutants run beside the
-# tests on their own copies, and the test summary is printed last.
+# Every stage runs even when an earlier one fails, each into its own log under build/ci,
+# and the logs are printed in order at the end with the test summary last. The test build
+# starts first because the tests wait for it, and lint, elaboration and the proofs run beside
+# it at a lower priority. The mutants run on their own copies beside everything else, at the
+# lowest priority, so that the tests keep the cores they need.
+CI_STAGES := lint elab formal mutants coverage test
+ci_stage = ( start=$$SECONDS; if $(2) > build/ci/$(1).log 2>&1; then echo 0; else echo 1; fi \
+  > build/ci/$(1).status; echo "CI $(1) took $$((SECONDS - start)) s" > build/ci/$(1).time )
+
 ci:
-	@status=0; mkdir -p build; \
-	$(MAKE) lint || status=1; \
-	$(MAKE) elab || status=1; \
-	$(MAKE) formal || status=1; \
-	( if $(MAKE) mutants-ci > build/mutants-ci.log 2>&1; then echo 0; else echo 1; fi \
-	  > build/mutants-ci.status ) & \
-	mutants=$$!; \
-	$(MAKE) test > build/test.log 2>&1 || status=1; \
-	$(MAKE) coverage || status=1; \
-	wait $$mutants || true; cat build/mutants-ci.log; \
-	[[ $$(cat build/mutants-ci.status) == 0 ]] || status=1; \
-	cat build/test.log; \
+	@rm -rf build/ci; mkdir -p build/ci; \
+	$(call ci_stage,test,$(MAKE) test) & tests=$$!; \
+	$(call ci_stage,mutants,nice -n 10 $(MAKE) mutants-ci) & \
+	$(call ci_stage,lint,nice -n 5 $(MAKE) lint) & \
+	$(call ci_stage,elab,nice -n 5 $(MAKE) elab) & \
+	$(call ci_stage,formal,nice -n 5 $(MAKE) formal) & \
+	wait $$tests; $(call ci_stage,coverage,$(MAKE) coverage); wait; \
+	status=0; \
+	for stage in $(CI_STAGES); do \
+	  cat build/ci/$$stage.log; [[ $$(cat build/ci/$$stage.status) == 0 ]] || status=1; \
+	done; \
+	cat $(CI_STAGES:%=build/ci/%.time); \
 	exit $$status
 
 # Lint
@@ -129,7 +137,8 @@ elab:
 # Tests
 test:
 	@rm -rf build/test/runs
-	@$(MAKE) -k -j$(JOBS) test-build || true
+	@start=$$SECONDS; $(MAKE) -k -j$(JOBS) test-build || true; \
+	  echo "BUILD all testbenches took $$((SECONDS - start)) s"
 	@JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) bash scripts/run_tests.sh $(TESTS)
 
 test-build: $(TB_STAMPS)
@@ -137,11 +146,11 @@ test-build: $(TB_STAMPS)
 build/test/unit/%/built: FORCE
 	@mkdir -p $(@D); rm -f $@
 	@echo "BUILD tb_$*"
-	@if verilator $(SIM_FLAGS) --top-module tb_$* -Mdir $(@D)/obj -o Vtb_$* \
+	@start=$$SECONDS; if verilator $(SIM_FLAGS) --top-module tb_$* -Mdir $(@D)/obj -o Vtb_$* \
 	    +incdir+dv/unit/$* -CFLAGS -I$(CURDIR)/include \
 	    -f $(KT_SIM_F) $(call unit_tb_files,$*) > $(@D)/build.log 2>&1 && \
 	  $(MAKE) -C $(@D)/obj -f Vtb_$*.mk >> $(@D)/build.log 2>&1; then \
-	  touch $@; \
+	  touch $@; echo "BUILD tb_$* took $$((SECONDS - start)) s"; \
 	else \
 	  echo "BUILD tb_$* failed, see $(@D)/build.log"; tail -n 20 $(@D)/build.log; \
 	fi
@@ -149,11 +158,11 @@ build/test/unit/%/built: FORCE
 build/test/top/built: FORCE
 	@mkdir -p $(@D); rm -f $@
 	@echo "BUILD tb_top"
-	@if verilator $(SIM_FLAGS) --top-module tb_top -Mdir $(@D)/obj -o Vtb_top \
+	@start=$$SECONDS; if verilator $(SIM_FLAGS) --top-module tb_top -Mdir $(@D)/obj -o Vtb_top \
 	    +incdir+dv/tb +incdir+dv/ref +incdir+dv/tests \
 	    -f $(KT_SIM_F) $(TOP_TB_FILES) > $(@D)/build.log 2>&1 && \
 	  $(MAKE) -C $(@D)/obj -f Vtb_top.mk >> $(@D)/build.log 2>&1; then \
-	  touch $@; \
+	  touch $@; echo "BUILD tb_top took $$((SECONDS - start)) s"; \
 	else \
 	  echo "BUILD tb_top failed, see $(@D)/build.log"; tail -n 20 $(@D)/build.log; \
 	fi
@@ -175,12 +184,12 @@ FORMAL_KNOWN := dv/formal/known_failures.list
 formal:
 	@mkdir -p build/formal; status=0; \
 	test -n "$(FORMAL_JOBS)" || { echo "FORMAL no harness in dv/formal"; exit 1; }; \
+	printf '%s\n' $(FORMAL_JOBS) | xargs -P $(JOBS) -I {} bash -c \
+	  'rm -rf build/formal/$$0; start=$$(date +%s); \
+	  (cd dv/formal && timeout 900 sby -f $$0.sby -d ../../build/formal/$$0) > build/formal/$$0.log 2>&1; \
+	  echo $$(( $$(date +%s) - start )) > build/formal/$$0.seconds' {}; \
 	for job in $(FORMAL_JOBS); do \
-	  rm -rf build/formal/$$job; \
-	  start=$$(date +%s); \
-	  (cd dv/formal && timeout 900 sby -f $$job.sby -d ../../build/formal/$$job) \
-	    > build/formal/$$job.log 2>&1 || true; \
-	  seconds=$$(( $$(date +%s) - start )); \
+	  seconds=$$(cat build/formal/$$job.seconds); \
 	  log=build/formal/$$job.log; \
 	  engine="$$(sed -n 's/^\[engines\]//;/^abc\|^smtbmc/p' dv/formal/$$job.sby | head -n 1)"; \
 	  depth="$$(sed -n 's/^depth /, depth /p' dv/formal/$$job.sby | head -n 1)"; \

@@ -208,6 +208,13 @@ every line of ``dv/tests/tests.list`` in parallel. A test that fails for a
 known design fault is listed in ``dv/tests/known_issues.list`` with its
 reason and is reported but not counted.
 
+The top-level testbench is the largest build, so it starts first. The runs
+named in ``dv/tests/long_runs.list`` start ahead of the rest, longest first,
+because a long run that starts late keeps the whole test stage waiting while
+the other cores sit idle. Each run's wall and CPU seconds go to
+``build/test/times.txt``, and ``make test`` prints the slowest runs with the
+build time of every testbench.
+
 Formal proofs
 -------------
 
@@ -669,6 +676,13 @@ the file that does, so a row follows its line when edits move it. A text that
 is gone or found twice makes the row ``line gone``. A few rows can be rerun
 on their own, for example ``bash dv/mutants/run.sh m01 m08``.
 
+The catching tests build and run together on an unmutated copy first, as
+the baseline, and then four rows run at a time (``MUTANT_PARALLEL``). The
+copies share one ccache directory under ``build/mutants``, so a copy takes
+the objects of the Verilator runtime library and of any generated file that
+its mutant left unchanged from the cache. Every row of the report ends with
+its wall time.
+
 Some faults cannot change what a module does. A survivor with a config in
 ``dv/mutants/equivalence`` is handed to ``dv/mutants/prove.sh``, which writes
 the mutated copy of the file under ``build/equivalence`` and runs eqy on it
@@ -704,3 +718,15 @@ That run predates the rewrite of the walk caches, where the line of m11 was
 rewritten. m11 therefore left the table, and m31 was drawn in its place from
 the same unit and class with ``draw.sh --replace``. In the CI run of this
 release ``tb_ptw`` killed m31, and every other row kept its verdict.
+
+Continuous integration
+----------------------
+
+``make ci`` is the command that ``.ci/run`` runs. Its stages run side by
+side, and each writes its log to ``build/ci``. The test build starts at once,
+because every test waits for it. Lint, elaboration and the proofs run beside
+it at a lower priority, the proofs in parallel, and the mutants run at the
+lowest priority for as long as they need. Coverage starts when the tests are
+done. A stage that fails does not stop the others. At the end the logs are
+printed in the order lint, elaboration, proofs, mutants, coverage and tests,
+followed by the time of each stage, so the test summary stays near the end.

@@ -29,9 +29,15 @@ if [[ ${1:-} == --one ]]; then
     [[ $arg == +seed=* && ${arg#+seed=} != 0 ]] && seed=${arg#+seed=}
   done
 
+  # Wall and CPU seconds of the run
   status=0
-  timeout --kill-after=10 "$limit" "$binary" "$@" +verilator+rand+reset+2 \
-    "+verilator+seed+$seed" "+verilator+coverage+file+$runs/$id.dat" > "$log" 2>&1 || status=$?
+  TIMEFORMAT='%R %U %S'
+  { time timeout --kill-after=10 "$limit" "$binary" "$@" +verilator+rand+reset+2 \
+    "+verilator+seed+$seed" "+verilator+coverage+file+$runs/$id.dat" > "$log" 2>&1; } \
+    2> "$runs/$id.clock" || status=$?
+  read -r wall user kernel < "$runs/$id.clock"
+  awk -v id="$id" -v wall="$wall" -v user="$user" -v kernel="$kernel" \
+    'BEGIN { printf "%s %.0f %.0f\n", id, wall, user + kernel }' > "$runs/$id.time"
 
   # Verilator ends a run with %Error or %Fatal on a failed assertion or $fatal
   awk -v name="$name" -v fallback="$fallback" -v status="$status" '
@@ -118,8 +124,20 @@ if grep -q '^unparsed ' "$plan"; then
   sed -i '/^unparsed /d' "$plan"
 fi
 
-# Runs
+# Runs, the long ones first so that none of them starts near the end
+long=dv/tests/long_runs.list
+[[ -f $long ]] || long=/dev/null
+awk -v long="$long" '
+  BEGIN {
+    while ((getline line < long) > 0)
+      if (line !~ /^[[:space:]]*(#|$)/ && split(line, field) > 0) rank[field[1]] = ++count
+  }
+  { name = $1; sub(/:.*/, "", name); print (name in rank ? rank[name] : count + 1) "\t" $0 }' \
+  "$plan" | sort -t $'\t' -k 1,1n -s | cut -f 2- > "$plan.sorted"
+mv "$plan.sorted" "$plan"
+start=$SECONDS
 xargs -P "${JOBS:-$(nproc)}" -L 1 bash "$0" --one < "$plan"
+seconds=$((SECONDS - start))
 
 # A gated run must show exactly the port signature of its ungated run
 for result in "$runs"/*_gated:*.result; do
@@ -162,6 +180,13 @@ awk -v known_file="$known" -v counts="$report/counts.txt" '
     if (known_passed != "") printf "Known issues, now passing:\n%s", known_passed
     print passed + 0, failed + 0 > counts
   }' "$report/results.txt"
+
+cat "$runs"/*.time 2> /dev/null | sort -k 2,2nr > "$report/times.txt" || true
+echo "The runs took $seconds s"
+if [[ -s $report/times.txt ]]; then
+  echo "Slowest runs, wall and CPU seconds ($report/times.txt):"
+  head -n 12 "$report/times.txt" | awk '{ printf "  %-28s %6d %6d\n", $1, $2, $3 }'
+fi
 
 if [[ -s $report/measurements.txt ]]; then
   echo "Measurements ($report/measurements.txt):"

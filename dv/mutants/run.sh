@@ -8,9 +8,16 @@ waivers=dv/mutants/waivers.txt
 known=dv/mutants/known_survivors.txt
 proofs=dv/mutants/equivalence
 out=build/mutants
-parallel=${MUTANT_PARALLEL:-2}
-jobs=${JOBS:-$(nproc)}
-jobs=$(((jobs + parallel - 1) / parallel))
+parallel=${MUTANT_PARALLEL:-4}
+all_jobs=${JOBS:-$(nproc)}
+jobs=$(((all_jobs + parallel - 1) / parallel))
+
+# The copies share one compiler cache, so that a mutant's build compiles again only the
+# files that its changed line reaches. Paths are hashed relative to the copies.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$PWD/$out/ccache CCACHE_BASEDIR=$PWD/$out \
+    CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
 
 # A copy of the sources, without builds or history
 copy() {
@@ -19,11 +26,10 @@ copy() {
   tar --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
 }
 
-# Runs one test in a copy and prints fail, build, timeout, pass or missing.
+# The state of one test after make test in a copy: fail, build, timeout, pass or missing.
 # A test named without a seed runs every seed of the list, and one failing seed is enough.
-run_test() {
-  local dir=$1 test=$2 file states
-  make -C "$dir" test TESTS="$test" JOBS="$jobs" COVERAGE=0 > "$dir/test.log" 2>&1 || true
+test_state() {
+  local dir=$1 test=$2 states
   states=$(cat "$dir/build/test/runs/$test.status" "$dir/build/test/runs/$test":*.status 2> /dev/null || true)
   for state in fail build timeout pass; do
     if grep -qx "$state" <<< "$states"; then
@@ -38,6 +44,7 @@ run_test() {
 if [[ ${1:-} == --row ]]; then
   IFS=$'\t' read -r id file line old new test <<< "$2"
   dir=$out/$id
+  start=$SECONDS
   copy "$dir"
 
   # The line is found by its text if edits have moved it
@@ -49,7 +56,8 @@ if [[ ${1:-} == --row ]]; then
     verdict="not run, $test gives $baseline without the mutant"
   else
     mutant_apply "$dir/$file" "$target" "$new"
-    case $(run_test "$dir" "$test") in
+    make -C "$dir" test TESTS="$test" JOBS="$jobs" COVERAGE=0 > "$dir/test.log" 2>&1 || true
+    case $(test_state "$dir" "$test") in
       fail) verdict=killed ;;
       pass) verdict=survived ;;
       timeout) verdict="wall-clock time-out, not a kill" ;;
@@ -71,7 +79,8 @@ if [[ ${1:-} == --row ]]; then
   elif [[ $verdict == survived ]] && grep -q "^$id " "$known" 2> /dev/null; then
     verdict="known survivor, $(grep "^$id " "$known" | cut -d ' ' -f 2-)"
   fi
-  printf '%s\t%s:%s\t%s\t%s\n' "$id" "$file" "$target" "$test" "$verdict" | tee "$dir.verdict"
+  printf '%s\t%s:%s\t%s\t%s\t%d s\n' "$id" "$file" "$target" "$test" "$verdict" \
+    $((SECONDS - start)) | tee "$dir.verdict"
   exit 0
 fi
 
@@ -102,13 +111,18 @@ if (($(cat "$waivers" 2> /dev/null | grep -c '^m[0-9]' || true) > 2)); then
   exit 1
 fi
 
-# Every catching test must pass on the unmutated copy first
+# Every catching test must pass on the unmutated copy first. The baselines build and
+# run together, and their builds fill the cache for the copies.
 rm -rf "$out"
 copy "$out/base"
-for test in $(cut -f 6 <<< "$rows" | sort -u); do
-  run_test "$out/base" "$test" > "$out/base/$test.baseline"
+tests=$(cut -f 6 <<< "$rows" | sort -u | paste -sd ' ')
+start=$SECONDS
+make -C "$out/base" test TESTS="$tests" JOBS="$all_jobs" COVERAGE=0 > "$out/base/test.log" 2>&1 || true
+for test in $tests; do
+  test_state "$out/base" "$test" > "$out/base/$test.baseline"
   echo "MUTANT baseline $test: $(cat "$out/base/$test.baseline")"
 done
+echo "MUTANT baselines took $((SECONDS - start)) s"
 
 xargs -d '\n' -P "$parallel" -n 1 bash "$0" --row <<< "$rows" > /dev/null
 cat "$out"/m*.verdict > "$out/report.txt" 2> /dev/null || true
