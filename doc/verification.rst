@@ -655,9 +655,52 @@ With ``make JOBS=2 TESTS="tb_utlb tb_l2tlb tb_ptw tb_ctx" test`` followed by
 ``verilator_coverage`` counts a cover point once for every checker instance
 path. After a full ``make test`` the points above therefore appear twice, once
 under their unit testbench and once under ``tb_top``, and the top-level tests
-must hit the second copy as well. A full ``make ci`` run of this release
-reported 96 of 96 cover points hit, together with 100.0% of lines (1,460)
-and 97.2% of branches (4,415 of 4,541).
+must hit the second copy as well. The instances of a generate loop, such as
+the ring nodes of ``tb_ring`` or the micro-TLBs of the four ports, share one
+path with the index ``*``. ``tb_ring`` holds the ring node twice, as the four
+nodes of its random runs and as ``u_single``, the node whose ring the directed
+cases play, so the ring node's points count twice in ``tb_ring``.
+
+``make coverage`` after a full ``make test`` of this release reported 109 of
+114 cover points, 100.0% of lines (1,511) and 97.3% of branches (4,525 of
+4,649). Four of the five missed points were those of ``kt_inv_ring`` under
+``u_single``. The random runs hit them in the four-node ring, but no directed
+case had filled the single node's table or buffer, sent it another node's
+RESET, or kept its kt_inv model from taking an arrival. Each now has a
+directed case in ``tb_ring``, with the expected messages taken from the
+messages that the testbench sent and from the ring rules of the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 50 25
+
+   * - Cover point (kt_inv_ring)
+     - Case and its checks
+     - Case of ``tb_ring``
+   * - ``c_table_full``
+     - Five INVs are written. Four go out with the numbers 0 to 3, nothing
+       goes out while none has returned, and the fifth goes out as number 4
+       once INV 0 returns.
+     - ``ring_own_table_full``
+   * - ``c_resend_after_reset``
+     - The RESET of node 2 arrives with INVs 0 and 1 unreturned. It is
+       forwarded, and both INVs go out again in order and unchanged.
+     - ``ring_resend_on_foreign_reset``
+   * - ``c_buffer_full``
+     - ring_out is held while other nodes' INVs arrive. The node takes at
+       least two and then holds ring_in, and once ring_out moves every INV
+       is forwarded unchanged and in order and handed to kt_inv once.
+     - ``ring_buffer_full``
+   * - ``c_arrival_held``
+     - The kt_inv model takes an arrival in 15% of the cycles. Six INVs of
+       node 3 are forwarded unchanged and in order and handed over once each.
+     - ``ring_handover_held``
+
+With these cases the unit testbenches hit all 61 of their own points, as
+merged by ``verilator_coverage`` from one run of each unit testbench, so the
+fifth miss is one of the 53 points under ``tb_top``. It has not been named
+yet, because that needs the data of a full top-level run.
 
 Mutants
 -------

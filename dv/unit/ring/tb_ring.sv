@@ -773,6 +773,165 @@ module tb_ring;
     report();
   endtask
 
+  // A command of another node as it arrives on ring_in
+  function automatic ring_msg_t foreign_inv(int origin, int seq);
+    ring_msg_t msg;
+    msg = '0;
+    msg.msg_type = RING_INV;
+    msg.origin = NODE_WIDTH'(origin);
+    msg.seq = RING_SEQ_WIDTH'(seq);
+    msg.op = CMD_INV_ASID;
+    msg.world = 1'(seq);
+    msg.asid = ASID_WIDTH'(16'h0a50 + seq);
+    msg.vpn = VPN_WIDTH'(32'h1_2340 + seq);
+    return msg;
+  endfunction
+
+  function automatic void expect_forwarded(ring_msg_t msg, ring_msg_t sent, string what);
+    msg.phase = sent.phase;
+    if (msg != sent) fail($sformatf("%s forwarded as %h, sent as %h", what, msg, sent));
+  endfunction
+
+  // Every arrival goes on unchanged and in order and is handed to kt_inv once
+  task automatic expect_arrivals(ring_msg_t offered[]);
+    ring_msg_t forwarded;
+    foreach (offered[n]) begin
+      wait_out(forwarded, "forwarded INV");
+      expect_forwarded(forwarded, offered[n], $sformatf("arrival %0d", n));
+    end
+    cycles(20);
+    if (u_single_inv.handed_invs != offered.size()) begin
+      fail($sformatf(
+           "%0d of %0d arrivals handed to kt_inv", u_single_inv.handed_invs, offered.size()));
+    end
+    if (!single_ring.idle) fail("node not idle at the end");
+  endtask
+
+  // Four own messages are out and none has returned, so the fifth waits for a return
+  task automatic case_own_table_full();
+    ring_msg_t sent[5];
+    start_single("ring_own_table_full");
+    for (int i = 0; i < 5; i++) write(i % NUM_WORLDS, CMD_INV_S1_ADDR);
+    for (int i = 0; i < 4; i++) begin
+      wait_out(sent[i], "own INV");
+      expect_message(sent[i], RING_INV, i, "own INV");
+    end
+    quiet(100, "four own messages are unreturned");
+
+    send_in(sent[0]);
+    wait_out(sent[4], "fifth INV");
+    expect_message(sent[4], RING_INV, 4, "fifth INV");
+    if (u_single_inv.sent_cmds.size() != 5) fail("not every INV was taken from kt_inv");
+    else for (int i = 0; i < 5; i++) expect_command(sent[i], u_single_inv.sent_cmds[i], "own INV");
+    for (int i = 1; i < 5; i++) send_in(sent[i]);
+    cycles(10);
+    if (!single_ring.idle) fail("node not idle after every INV returned");
+    expect_no_handover();
+    report();
+  endtask
+
+  // The RESET of node 2 arrives while two own INVs are unreturned. The node
+  // forwards it and sends both INVs again, in their order and with their numbers.
+  task automatic case_resend_on_foreign_reset();
+    ring_msg_t first[2];
+    ring_msg_t foreign_reset;
+    ring_msg_t out[3];
+    ring_msg_t again[$];
+    bit forwarded;
+    start_single("ring_resend_on_foreign_reset");
+    write(0, CMD_INV_S2_ADDR);
+    write(1, CMD_INV_VMID);
+    wait_out(first[0], "first INV");
+    expect_message(first[0], RING_INV, 0, "first INV");
+    wait_out(first[1], "second INV");
+    expect_message(first[1], RING_INV, 1, "second INV");
+
+    foreign_reset = '0;
+    foreign_reset.msg_type = RING_RESET;
+    foreign_reset.origin = 2'd2;
+    send_in(foreign_reset);
+    forwarded = 1'b0;
+    for (int i = 0; i < 3; i++) begin
+      wait_out(out[i], "message after the RESET of node 2");
+      if (out[i].msg_type == RING_RESET && out[i].origin == 2'd2 && !forwarded) forwarded = 1'b1;
+      else again.push_back(out[i]);
+    end
+    if (!forwarded) fail("RESET of node 2 not forwarded");
+    if (again.size() != 2) begin
+      fail("unreturned INVs not sent again");
+    end else begin
+      for (int i = 0; i < 2; i++) expect_forwarded(again[i], first[i], "INV sent again");
+    end
+    quiet(60, "both INVs were sent again");
+
+    // The copies sent again return and free the table
+    for (int i = 0; i < again.size(); i++) send_in(again[i]);
+    cycles(10);
+    if (!single_ring.idle) fail("node not idle after the INVs returned");
+    expect_no_handover();
+    report();
+  endtask
+
+  // The next node stops taking. The node takes arrivals until its buffer is
+  // full and then holds ring_in, and once ring_out moves again every message
+  // goes on in order and is handed to kt_inv once.
+  task automatic case_buffer_full();
+    ring_msg_t offered[];
+    int taken;
+    int i;
+    start_single("ring_buffer_full");
+    offered = new[4];
+    out_auto = 1'b0;
+    taken = 0;
+    for (int n = 0; n < offered.size(); n++) begin
+      offered[n] = foreign_inv(1, n);
+      in_phase = !in_phase;
+      offered[n].phase = in_phase;
+      single_in_data <= offered[n];
+      single_in_req  <= 1'b1;
+      for (i = 0; i < 100 && !single_in_ack; i++) @(posedge clk);
+      if (!single_in_ack) break;
+      single_in_req <= 1'b0;
+      for (i = 0; i < WAIT_LIMIT && single_in_ack; i++) @(posedge clk);
+      taken++;
+    end
+    if (taken < 2) fail($sformatf("only %0d arrivals taken while ring_out was held", taken));
+    if (taken == offered.size()) fail("ring_in never held while ring_out was held");
+
+    // ring_out moves again, and the held offer is taken
+    out_auto = 1'b1;
+    for (int n = taken; n < offered.size(); n++) begin
+      if (n != taken) begin
+        in_phase = !in_phase;
+        offered[n].phase = in_phase;
+        single_in_data <= offered[n];
+        single_in_req  <= 1'b1;
+      end
+      for (i = 0; i < WAIT_LIMIT && !single_in_ack; i++) @(posedge clk);
+      single_in_req <= 1'b0;
+      for (i = 0; i < WAIT_LIMIT && single_in_ack; i++) @(posedge clk);
+      if (i == WAIT_LIMIT) fail("watchdog: ring_in handshake stuck");
+    end
+    expect_arrivals(offered);
+    report();
+  endtask
+
+  // kt_inv takes arrivals only now and then, so an arrival waits for it
+  task automatic case_handover_held();
+    ring_msg_t offered[];
+    start_single("ring_handover_held");
+    offered = new[6];
+    behaviour[NODES].apply_percent = 15;
+    for (int n = 0; n < offered.size(); n++) begin
+      offered[n] = foreign_inv(3, n);
+      send_in(offered[n]);
+      offered[n].phase = in_phase;
+    end
+    expect_arrivals(offered);
+    behaviour[NODES].apply_percent = 100;
+    report();
+  endtask
+
   initial begin
     node_rst_n = '0;
     single_rst_n = 1'b0;
@@ -816,6 +975,10 @@ module tb_ring;
     case_receiver_reset();
     case_old_reset_returns();
     case_completion_meets_return();
+    case_own_table_full();
+    case_resend_on_foreign_reset();
+    case_buffer_full();
+    case_handover_held();
     $finish;
   end
 endmodule
