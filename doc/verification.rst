@@ -724,7 +724,10 @@ the baseline, and then four rows run at a time (``MUTANT_PARALLEL``). The
 copies share one ccache directory under ``build/mutants``, so a copy takes
 the objects of the Verilator runtime library and of any generated file that
 its mutant left unchanged from the cache. Every row of the report ends with
-its wall time.
+its wall time. For example, ``JOBS=2 bash dv/mutants/run.sh m19 m20`` on a
+shared 8-core machine at a load of about 35 built the baseline ``tb_regs`` in
+354 s and each mutated copy in 55 s, because each copy compiled one of its 23
+files anew and took the rest from the cache.
 
 Some faults cannot change what a module does. A survivor with a config in
 ``dv/mutants/equivalence`` is handed to ``dv/mutants/prove.sh``, which writes
