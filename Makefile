@@ -56,8 +56,8 @@ TB_STAMPS := $(if $(BUILD_TOP),build/test/top/built) $(BUILD_UNITS:%=build/test/
   coverage formal format model raster-frame regress synth budgets pnr pnr-unit gatesim mutants \
   mutants-ci FORCE
 
-# Every stage runs even when an earlier one fails, each into its own log under build/ci,
-# and the logs are printed in order at the end with the test summary last. The test build
+# Every stage runs even when an earlier one fails, each into its own log under build/ci.
+# At the end the logs are printed in order with the stage times, and the test log last. The test build
 # starts first because the tests wait for it, and lint, elaboration and the proofs run beside
 # it at a lower priority. The mutants run on their own copies beside everything else, at the
 # lowest priority, so that the tests keep the cores they need.
@@ -75,9 +75,10 @@ ci:
 	wait $$tests; $(call ci_stage,coverage,$(MAKE) coverage); wait; \
 	status=0; \
 	for stage in $(CI_STAGES); do \
-	  cat build/ci/$$stage.log; [[ $$(cat build/ci/$$stage.status) == 0 ]] || status=1; \
+	  [[ $$(cat build/ci/$$stage.status) == 0 ]] || status=1; \
+	  [[ $$stage == test ]] || cat build/ci/$$stage.log; \
 	done; \
-	cat $(CI_STAGES:%=build/ci/%.time); \
+	cat $(CI_STAGES:%=build/ci/%.time) build/ci/test.log; \
 	exit $$status
 
 # Lint

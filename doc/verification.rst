@@ -774,5 +774,6 @@ because every test waits for it. Lint, elaboration and the proofs run beside
 it at a lower priority, the proofs in parallel, and the mutants run at the
 lowest priority for as long as they need. Coverage starts when the tests are
 done. A stage that fails does not stop the others. At the end the logs are
-printed in the order lint, elaboration, proofs, mutants, coverage and tests,
-followed by the time of each stage, so the test summary stays near the end.
+printed in the order lint, elaboration, proofs, mutants and coverage, then the
+time of each stage, and then the test log, so that the test summary closes
+the output.
