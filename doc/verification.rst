@@ -777,3 +777,11 @@ done. A stage that fails does not stop the others. At the end the logs are
 printed in the order lint, elaboration, proofs, mutants and coverage, then the
 time of each stage, and then the test log, so that the test summary closes
 the output.
+
+The testbenches are compiled at Verilator's default of ``-Os``. We tried
+``-O2`` on ``tb_ring`` (``make test-build TESTS=tb_ring JOBS=2 OPT_FAST=-O2``
+against the same build without ``OPT_FAST``) on a shared machine. The build
+took 238 s of CPU against 138 s, and two runs of the testbench took 4.4 and
+5.6 s of CPU against 4.6 and 4.9 s, so ``-O2`` bought no speed that the
+noise would show and we kept ``-Os``. The top-level testbench has not been
+compared.
