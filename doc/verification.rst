@@ -208,6 +208,13 @@ every line of ``dv/tests/tests.list`` in parallel. A test that fails for a
 known design fault is listed in ``dv/tests/known_issues.list`` with its
 reason and is reported but not counted.
 
+The top-level testbench is the largest build, so it starts first. The runs
+named in ``dv/tests/long_runs.list`` start ahead of the rest, longest first,
+because a long run that starts late keeps the whole test stage waiting while
+the other cores sit idle. Each run's wall and CPU seconds go to
+``build/test/times.txt``, and ``make test`` prints the slowest runs with the
+build time of every testbench.
+
 Formal proofs
 -------------
 
@@ -656,9 +663,52 @@ With ``make JOBS=2 TESTS="tb_utlb tb_l2tlb tb_ptw tb_ctx" test`` followed by
 ``verilator_coverage`` counts a cover point once for every checker instance
 path. After a full ``make test`` the points above therefore appear twice, once
 under their unit testbench and once under ``tb_top``, and the top-level tests
-must hit the second copy as well. A full ``make ci`` run of this release
-reported 96 of 96 cover points hit, together with 100.0% of lines (1,460)
-and 97.2% of branches (4,415 of 4,541).
+must hit the second copy as well. The instances of a generate loop, such as
+the ring nodes of ``tb_ring`` or the micro-TLBs of the four ports, share one
+path with the index ``*``. ``tb_ring`` holds the ring node twice, as the four
+nodes of its random runs and as ``u_single``, the node whose ring the directed
+cases play, so the ring node's points count twice in ``tb_ring``.
+
+``make coverage`` after a full ``make test`` of this release reported 109 of
+114 cover points, 100.0% of lines (1,511) and 97.3% of branches (4,525 of
+4,649). Four of the five missed points were those of ``kt_inv_ring`` under
+``u_single``. The random runs hit them in the four-node ring, but no directed
+case had filled the single node's table or buffer, sent it another node's
+RESET, or kept its kt_inv model from taking an arrival. Each now has a
+directed case in ``tb_ring``, with the expected messages taken from the
+messages that the testbench sent and from the ring rules of the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 50 25
+
+   * - Cover point (kt_inv_ring)
+     - Case and its checks
+     - Case of ``tb_ring``
+   * - ``c_table_full``
+     - Five INVs are written. Four go out with the numbers 0 to 3, nothing
+       goes out while none has returned, and the fifth goes out as number 4
+       once INV 0 returns.
+     - ``ring_own_table_full``
+   * - ``c_resend_after_reset``
+     - The RESET of node 2 arrives with INVs 0 and 1 unreturned. It is
+       forwarded, and both INVs go out again in order and unchanged.
+     - ``ring_resend_on_foreign_reset``
+   * - ``c_buffer_full``
+     - ring_out is held while other nodes' INVs arrive. The node takes at
+       least two and then holds ring_in, and once ring_out moves every INV
+       is forwarded unchanged and in order and handed to kt_inv once.
+     - ``ring_buffer_full``
+   * - ``c_arrival_held``
+     - The kt_inv model takes an arrival in 15% of the cycles. Six INVs of
+       node 3 are forwarded unchanged and in order and handed over once each.
+     - ``ring_handover_held``
+
+With these cases the unit testbenches hit all 61 of their own points, as
+merged by ``verilator_coverage`` from one run of each unit testbench, so the
+fifth miss is one of the 53 points under ``tb_top``. It has not been named
+yet, because that needs the data of a full top-level run.
 
 Mutants
 -------
@@ -676,6 +726,16 @@ numbered line while it still holds that text, and otherwise the one line of
 the file that does, so a row follows its line when edits move it. A text that
 is gone or found twice makes the row ``line gone``. A few rows can be rerun
 on their own, for example ``bash dv/mutants/run.sh m01 m08``.
+
+The catching tests build and run together on an unmutated copy first, as
+the baseline, and then four rows run at a time (``MUTANT_PARALLEL``). The
+copies share one ccache directory under ``build/mutants``, so a copy takes
+the objects of the Verilator runtime library and of any generated file that
+its mutant left unchanged from the cache. Every row of the report ends with
+its wall time. For example, ``JOBS=2 bash dv/mutants/run.sh m19 m20`` on a
+shared 8-core machine at a load of about 35 built the baseline ``tb_regs`` in
+354 s and each mutated copy in 55 s, because each copy compiled one of its 23
+files anew and took the rest from the cache.
 
 Some faults cannot change what a module does. A survivor with a config in
 ``dv/mutants/equivalence`` is handed to ``dv/mutants/prove.sh``, which writes
@@ -712,3 +772,24 @@ That run predates the rewrite of the walk caches, where the line of m11 was
 rewritten. m11 therefore left the table, and m31 was drawn in its place from
 the same unit and class with ``draw.sh --replace``. In the CI run of this
 release ``tb_ptw`` killed m31, and every other row kept its verdict.
+
+Continuous integration
+----------------------
+
+``make ci`` is the command that ``.ci/run`` runs. Its stages run side by
+side, and each writes its log to ``build/ci``. The test build starts at once,
+because every test waits for it. Lint, elaboration and the proofs run beside
+it at a lower priority, the proofs in parallel, and the mutants run at the
+lowest priority for as long as they need. Coverage starts when the tests are
+done. A stage that fails does not stop the others. At the end the logs are
+printed in the order lint, elaboration, proofs, mutants and coverage, then the
+time of each stage, and then the test log, so that the test summary closes
+the output.
+
+The testbenches are compiled at Verilator's default of ``-Os``. We tried
+``-O2`` on ``tb_ring`` (``make test-build TESTS=tb_ring JOBS=2 OPT_FAST=-O2``
+against the same build without ``OPT_FAST``) on a shared machine. The build
+took 238 s of CPU against 138 s, and two runs of the testbench took 4.4 and
+5.6 s of CPU against 4.6 and 4.9 s, so ``-O2`` bought no speed that the
+noise would show and we kept ``-Os``. The top-level testbench has not been
+compared.
