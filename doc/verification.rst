@@ -122,6 +122,15 @@ Test                       Stimulus and checks
                            INVs. Every INV leaves once in arrival order,
                            the flushed world walks again, the other world
                            keeps its entries and syncs complete
+``ring_reset_seq_skip``    The instance's SYNC is held by the first model
+                           node, which then stops taking from ring_out, and
+                           the last node is reset twice, so the instance
+                           takes two RESETs before it can send the SYNC
+                           again. The SYNC takes a new number at each
+                           RESET and must go out with the second, and the
+                           sync must complete. The ring model numbers the
+                           instance's messages as its counter does, so the
+                           first new number is never sent
 ``qch_stop_ring_traffic``  Neighbours at a quarter of the frequency send 60
                            messages at gaps of their own cycles while the
                            controller stops and starts ``clk`` at random

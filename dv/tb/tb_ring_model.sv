@@ -58,7 +58,6 @@ module tb_ring_model #(
   typedef struct {
     message_t message;
     bit resend_allowed;
-    bit renumber;
     longint returned;
   } instance_entry_t;
 
@@ -311,25 +310,14 @@ module tb_ring_model #(
     if (message.seq == instance_seq) begin
       instance_entry_t entry;
       instance_seq++;
-      if (message.kind == KIND_SYNC) begin
-        foreach (instance_table[i]) begin
-          if (instance_table[i].renumber) begin
-            instance_table[i].renumber = 1'b0;
-            instance_table[i].resend_allowed = 1'b0;
-            break;
-          end
-        end
-      end
       entry.message = message;
       entry.resend_allowed = 1'b0;
-      entry.renumber = 1'b0;
       entry.returned = -1;
       instance_table.push_back(entry);
       return;
     end
     foreach (instance_table[i]) begin
-      if (instance_table[i].message == message && instance_table[i].resend_allowed &&
-          message.kind == KIND_INV) begin
+      if (instance_table[i].message == message && instance_table[i].resend_allowed) begin
         instance_table[i].resend_allowed = 1'b0;
         return;
       end
@@ -383,9 +371,18 @@ module tb_ring_model #(
         if (instance_table[i].returned >= 0 &&
             instance_table[i].returned < expected_forward[found].offered) begin
           instance_table.delete(i);
-        end else begin
-          instance_table[i].resend_allowed = 1'b1;
-          if (instance_table[i].message.kind == KIND_SYNC) instance_table[i].renumber = 1'b1;
+        end
+      end
+
+      // Each SYNC still out takes the next number in table order, also one that an earlier RESET
+      // renumbered and that has not gone out again since, so the instance may skip that number.
+      // A copy that came back after the RESET carried the old number and was stale.
+      foreach (instance_table[i]) begin
+        instance_table[i].resend_allowed = 1'b1;
+        if (instance_table[i].message.kind == KIND_SYNC) begin
+          instance_table[i].message.seq = instance_seq;
+          instance_table[i].returned = -1;
+          instance_seq++;
         end
       end
     end
@@ -623,6 +620,10 @@ module tb_ring_model #(
   item_t offered;
   bit offer_delivered = 1'b0;
 
+  // A return on offer when the last node is reset is recorded only if the instance acknowledges
+  // it, which it may still do while its synchronizer shows our old req
+  bit cut_return_open = 1'b0;
+
   typedef enum {
     TAKE_IDLE,
     TAKE_WAIT,
@@ -747,6 +748,11 @@ module tb_ring_model #(
           violation("instance raised ring_in ack with req low");
         end
       end
+      if (cut_return_open && in_ack) begin
+        cut_return_open = 1'b0;
+        offer_delivered = 1'b1;
+        delivered(offered, offered_at, ack_rise);
+      end
       if (!in_ack && in_ack_last && in_req && in_req_last) begin
         violation("instance lowered ring_in ack while req was high");
       end
@@ -778,6 +784,7 @@ module tb_ring_model #(
     end else begin
       case (offer_state)
         OFFER_IDLE: begin
+          if (!ack_seen) cut_return_open = 1'b0;
           if (in_null_due && !ack_seen) begin
             offering_null = 1'b1;
             in_data <= link_offer('0);
@@ -895,6 +902,10 @@ module tb_ring_model #(
     if (node == NODES - 1 && offer_state == OFFER_REQ && offered.message.origin != node_id) begin
       expected_forward.push_back('{message: offered.message, droppable: 1'b1, offered: offered_at
                                  });
+    end
+    if (node == NODES - 1 && offer_state == OFFER_REQ && !offering_null && !offer_delivered &&
+        offered.message.origin == node_id) begin
+      cut_return_open = 1'b1;
     end
     fenced[node] = 1'b0;
     $display("INFO %0d ring node %0d enters reset", cycle, origin_of(node));

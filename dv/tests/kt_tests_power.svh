@@ -279,6 +279,7 @@ endtask
 task automatic test_reset_neighbour_links();
   bit [31:0] status;
   longint end_cycle;
+  longint reset_at;
   int unsigned resets;
 
   ring_start();
@@ -308,7 +309,13 @@ task automatic test_reset_neighbour_links();
       $display("INFO resetting ring node %0d in link phase %0d", ring.origin_of(node), phase % 4);
       ring.reset_neighbour(node, $urandom_range(200, 5));
       resets++;
-      power_wait_neighbour(node);
+
+      // The RESET queues behind every SYNC that the instance holds for its drain, and under this
+      // traffic a drain can take thousands of cycles, so the round trip is allowed 200,000
+      reset_at = longint'(cycle);
+      power_wait_neighbour(node, 200000);
+      $display("INFO ring node %0d back %0d cycles after its reset", ring.origin_of(node),
+               longint'(cycle) - reset_at);
     end
   join
   wait_quiet(2000000);

@@ -725,6 +725,63 @@ task automatic test_ring_instance_reset();
   check_changes_covered();
 endtask
 
+// Two RESETs reach the instance while its SYNC is out and its forwarding buffer is busy, so the
+// SYNC takes a new number at each RESET before it is sent again, and the first of them is never
+// used. The first model node holds the old SYNC and then stops taking from ring_out.
+task automatic wait_forwards_due(int unsigned count);
+  int unsigned waited;
+  waited = 0;
+  while (ring.expected_forward.size() < count && waited < 3000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (ring.expected_forward.size() < count) begin
+    fail($sformatf(
+         "instance took %0d messages to forward, expected %0d", ring.expected_forward.size(), count
+         ));
+  end
+endtask
+
+task automatic test_ring_reset_seq_skip();
+  int unsigned syncs;
+  int unsigned forwards;
+  bit [7:0] first_number;
+  ring_start();
+  setup_world(1'b0, CTRL_ENABLE);
+  ring.stop_node(1, 1'b1);
+  syncs = ring.sent_by_instance[2];
+  write_command(1'b0, kt_ref_sync_pkg::OP_SYNC);
+  wait_sent(2, syncs + 1);
+  first_number = ring.last_from_instance.seq;
+  ring.stop_node(0, 1'b1);
+  repeat (20) @(posedge clk);
+
+  // A model INV waits on ring_out, then each RESET of the last node stays in the buffer
+  forwards = ring.expected_forward.size();
+  ring_random_inv(2);
+  wait_forwards_due(forwards + 1);
+  ring.reset_neighbour(2, 20);
+  wait_forwards_due(forwards + 2);
+  ring.reset_neighbour(2, 20);
+  wait_forwards_due(forwards + 3);
+  repeat (100) @(posedge clk);
+  if (ring.sent_by_instance[2] != syncs + 1) fail("instance sent its SYNC again too early");
+
+  ring.stop_node(0, 1'b0);
+  ring.stop_node(1, 1'b0);
+  wait_sent(2, syncs + 2);
+  if (ring.last_from_instance.kind != 2'd2 || ring.last_from_instance.seq != first_number + 8'd2)
+  begin
+    fail($sformatf(
+         "SYNC sent again with number %0d, expected %0d after two RESETs",
+         ring.last_from_instance.seq,
+         first_number + 8'd2
+         ));
+  end
+  expect_sync_done(1'b0);
+  wait_ring_idle();
+endtask
+
 // The invalidation tests are included after this file, so their page type is declared ahead
 typedef struct inv_page_t;
 
@@ -994,5 +1051,6 @@ endtask
 `KT_TEST(ring_neighbour_reset_sync)
 `KT_TEST(ring_reset_outstanding)
 `KT_TEST(ring_instance_reset)
+`KT_TEST(ring_reset_seq_skip)
 `KT_TEST(ring_flush_arrival)
 `KT_TEST(ring_local_progress)
