@@ -93,6 +93,16 @@ before the write. Without this, a request that matched entry 7 in cycle 0
 could read the PPN of a different page that was filled into entry 7 at the
 end of cycle 0.
 
+Besides the two lookup ports, each entry has one search comparator. It
+serves the flash clear of an invalidation, the overlap check of an install
+and the prefetch probe, in that order, one of them per cycle. A fill that
+arrives in the cycle of an apply is therefore not installed, although the
+requests waiting for it still take its answer, and a prefetch waits for the
+probe while an apply or a fill has the comparators. A hit reads out only the
+PPN, page size and permissions of its entry. The next-page prefetch takes its
+page number from the request, which under the entry's page size is the same
+page.
+
 Misses
 ------
 
@@ -245,35 +255,57 @@ Micro-TLB area
 
 A port is mostly held state and the logic that loads and searches it.
 Figures are ASAP7 cells from ``make synth SYNTH_TOP=kt_utlb``, which keeps
-the submodules of one port as modules of their own. The port meets 425 MHz
-in that run with a worst slack of +87.9 ps.
+the submodules of one port as modules of their own. "Before" is the port
+with a search comparator per entry for each of invalidation, install overlap
+and prefetch probe, and with a full 100-bit hit select on each lookup port.
+"After" is the port with the shared search port and the narrow hit select
+described under the hit path. The port meets 425 MHz in both runs, with a
+worst slack of +87.9 ps before and +154.9 ps after.
 
-==================  =======  =============================================
-Module              Cells    Contents
-==================  =======  =============================================
-kt_utlb_entries     33,321   32 entries, two lookup ports, and the compares
-                             of invalidation, install overlap and prefetch
-kt_utlb_wbuf        16,632   16-beat W hold buffer and the W order queue
-kt_utlb_pages       15,003   8 pending pages, their L2 requests and answers
-kt_utlb_queue (W)   13,183   Write pending queue, 8 entries, and its picks
-kt_utlb_queue (R)   10,798   Read pending queue, 8 entries, and its picks
-kt_utlb_pipe (R)    10,787   Read lookup stages and downstream register
-kt_utlb_pipe (W)    10,281   Write lookup stages and downstream register
-Rest                3,318    Responses, descriptor asks, port glue
-Total               113,323
-==================  =======  =============================================
+==================  =======  =======  ======  ================================
+Module              Before   After    Flops   Contents
+==================  =======  =======  ======  ================================
+kt_utlb_entries     33,321   23,536   3,302   32 entries, two lookup ports,
+                                              one search port
+kt_utlb_wbuf        16,632   15,522   3,058   16-beat W hold buffer and the
+                                              W order queue
+kt_utlb_pages       15,003   14,347   1,796   8 pending pages, their L2
+                                              requests and answers
+kt_utlb_queue (W)   13,183   13,218   1,912   Write pending queue and picks
+kt_utlb_queue (R)   10,798   10,234   1,608   Read pending queue and picks
+kt_utlb_pipe (W)    10,787   10,780     719   Write lookup stages, counters,
+                                              downstream register
+kt_utlb_pipe (R)    10,281   10,152     683   Read lookup stages, counters,
+                                              downstream register
+kt_utlb_resp         2,185    2,139     481   Responses and their buffers
+Port glue            1,133    1,133     186   Descriptor asks, fault record
+Total              113,323  101,061  13,745
+==================  =======  =======  ======  ================================
 
-About 13,800 bits are held per port. An ASAP7 flop has no enable, so each
-held bit costs a flop and about two gates of load select, and that alone is
-more than a third of the port. The largest duplication left is in the
-entries, where invalidation, install overlap and the prefetch probe each
-compare every entry beside the two lookups. Sharing one search port among
-the three cuts the entries to about 24,200 cells and the port to about
-97,500, but that cut is not in this release (see the known issues in the
-README). The six picks of each pending queue already carry only the fields
-that their consumers read, because synthesis drops the rest, and reading the
-descriptor sets back from kt_ctx instead of holding them per entry would
-cost as much as the storage it saves.
+The cut is in the entries. Invalidation, install overlap and the prefetch
+probe now share one comparator per entry, which leaves three page compares
+(two lookups and the search) and three context compares per entry, and the
+hit select reads 35 bits of an entry instead of 100. Both show in the
+comparator cells, which fall from 9,882 to 5,736 XNOR and XOR cells. The
+read queue and read pipe also no longer hold W beat positions. The W buffer,
+whose RTL did not change, moved by 1,110 cells between the two runs, so
+differences of that size in one module come from the mapping and not from
+the design.
+
+What is left is mostly storage and parallel search that the features need.
+The port holds 13,745 flops. An ASAP7 flop has no enable, so each held bit
+also needs a load select of about two gates, which puts flops and their
+selects at an estimated 40% of the port. The W buffer alone holds 2,320 bits
+of data, strobes and last flags, below the 4,096 bits from which an array
+goes into a RAM, so it stays in flops. The entries keep two lookup ports,
+so that a read and a write translate in every cycle, and each lookup port
+compares every entry's page and context. The six picks of each
+pending queue already carry only the fields that their consumers read,
+because synthesis drops the rest, and each pipe selects a 95-bit descriptor
+set from the 16 descriptor tags in cycle 0. A much smaller port would need a
+different structure, such as clock gating of whole rows of held state in
+place of per-bit load selects, or a small context table so that entries hold
+a context number instead of a 33-bit context.
 
 Walks
 -----

@@ -67,6 +67,19 @@ module kt_utlb_sva
     input logic [UTLB_ENTRIES-1:0] entry_valid,
     input entry_t entries[UTLB_ENTRIES],
 
+    // Search port of the entries
+    input logic inv_apply,
+    input inv_cmd_t inv_cmd,
+    input logic install_valid,
+    input entry_t install_entry,
+    input logic [VPN_WIDTH-1:0] probe_vpn,
+    input ctx_t probe_ctx,
+    input logic probe_ready,
+    input logic probe_hit,
+    input logic [UTLB_ENTRIES-1:0] inv_clear,
+    input logic [UTLB_ENTRIES-1:0] overlap,
+    input logic prefetch_waiting,
+
     // Slots
     input logic [PEND_TAGS-1:0] slot_valid,
     input logic [PEND_TAGS-1:0] slot_requested,
@@ -307,6 +320,67 @@ module kt_utlb_sva
   a_no_overlap :
   assert property (!entries_overlap(entry_valid, entries))
   else failed("a_no_overlap");
+
+  // The shared search port against three separate searches of every entry, written the
+  // way the invalidation scopes, the install overlap and the probe are defined
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic scope_covers(inv_cmd_t cmd, entry_t entry);
+    logic world_eq;
+    logic vmid_eq;
+    logic asid_eq;
+    logic s1_page;
+    world_eq = entry.ctx.world == cmd.world;
+    vmid_eq  = world_eq && entry.ctx.vmid == cmd.vmid;
+    asid_eq  = entry.ctx.asid == cmd.asid || entry.is_global;
+    s1_page  = page_match(entry.vpn, cmd.vpn, entry.s1_size);
+    case (cmd.op)
+      CMD_INV_S1_ADDR: scope_covers = vmid_eq && asid_eq && s1_page;
+      CMD_INV_S1_ADDR_VMID: scope_covers = vmid_eq && s1_page;
+      CMD_INV_S2_ADDR, CMD_INV_VMID: scope_covers = vmid_eq;
+      CMD_INV_ASID: scope_covers = vmid_eq && asid_eq;
+      CMD_INV_WORLD: scope_covers = world_eq;
+      CMD_INV_ALL: scope_covers = 1'b1;
+      default: scope_covers = 1'b0;
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic clearing_apply;
+  logic [UTLB_ENTRIES-1:0] expected_clear;
+  logic [UTLB_ENTRIES-1:0] expected_overlap;
+  logic [UTLB_ENTRIES-1:0] expected_probe;
+
+  assign clearing_apply = inv_apply && inv_cmd.op != CMD_NONE && inv_cmd.op != CMD_SYNC;
+
+  always_comb begin
+    for (int i = 0; i < UTLB_ENTRIES; i++) begin
+      expected_clear[i] = entry_valid[i] && scope_covers(inv_cmd, entries[i]);
+      expected_overlap[i] = entry_valid[i] && ctx_overlap(
+          entries[i].ctx, entries[i].is_global, install_entry.ctx, install_entry.is_global) &&
+          (((entries[i].vpn ^ install_entry.vpn) & page_mask(entries[i].size) &
+            page_mask(install_entry.size)) == '0);
+      expected_probe[i] = entry_valid[i] && page_match(entries[i].vpn, probe_vpn, entries[i].size)
+          && ctx_hit(entries[i].ctx, entries[i].is_global, probe_ctx);
+    end
+  end
+
+  a_search_clear :
+  assert property (inv_clear == (inv_apply ? expected_clear : '0))
+  else failed("a_search_clear");
+  a_search_overlap :
+  assert property (install_valid && !clearing_apply |-> overlap == expected_overlap)
+  else failed("a_search_overlap");
+  a_search_no_install_in_apply :
+  assert property (clearing_apply |-> overlap == '0 && install_onehot == '0)
+  else failed("a_search_no_install_in_apply");
+  a_search_probe :
+  assert property (probe_ready |-> probe_hit == (expected_probe != '0))
+  else failed("a_search_probe");
+
+  c_install_dropped_in_apply :
+  cover property (install_valid && clearing_apply);
+  c_prefetch_waits_for_search :
+  cover property (prefetch_waiting);
 
   // kt_inv moves the epoch only onto an epoch with nothing outstanding
   a_epoch_to_one :

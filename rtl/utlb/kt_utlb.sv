@@ -46,6 +46,7 @@ module kt_utlb
   logic aw_touch;
   logic [VPN_WIDTH-1:0] probe_vpn;
   ctx_t probe_ctx;
+  logic probe_ready;
   logic probe_hit;
   logic install_valid;
   entry_t install_entry;
@@ -231,7 +232,9 @@ module kt_utlb
       .aw_touch(aw_touch),
       .probe_vpn(probe_vpn),
       .probe_ctx(probe_ctx),
+      .probe_ready(probe_ready),
       .probe_hit(probe_hit),
+      .fill_valid(l2.fill_valid),
       .install_valid(install_valid),
       .install_entry(install_entry),
       .install_used(install_used),
@@ -436,6 +439,7 @@ module kt_utlb
       .aw_prefetch_accept(aw_prefetch_accept),
       .probe_vpn(probe_vpn),
       .probe_ctx(probe_ctx),
+      .probe_ready(probe_ready),
       .probe_hit(probe_hit),
       .install_valid(install_valid),
       .install_entry(install_entry),

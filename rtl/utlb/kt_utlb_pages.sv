@@ -50,6 +50,7 @@ module kt_utlb_pages
     // Micro-TLB probe and install
     output logic [VPN_WIDTH-1:0] probe_vpn,
     output ctx_t probe_ctx,
+    input logic probe_ready,
     input logic probe_hit,
     output logic install_valid,
     output entry_t install_entry,
@@ -249,11 +250,13 @@ module kt_utlb_pages
     other_drop  = 1'b0;
     if (other_valid) begin
       if (other_prefetch) begin
-        // A prefetch of a page that is cached, pending or has no free slot is dropped
-        if ((other_same & ~slot_stale) != '0 || probe_hit || reserve_onehot == '0 ||
-            other_marked) begin
+        // A prefetch of a page that is cached, pending or has no free slot is dropped. The
+        // micro-TLB probe waits while an apply or a fill has the search port.
+        if ((other_same & ~slot_stale) != '0 || reserve_onehot == '0 || other_marked) begin
           other_drop = 1'b1;
-        end else if (!other_yield) begin
+        end else if (probe_ready && probe_hit) begin
+          other_drop = 1'b1;
+        end else if (probe_ready && !other_yield) begin
           other_alloc = 1'b1;
         end
       end else if (!other_lookup.no_merge && other_join_vector != '0) begin

@@ -217,8 +217,8 @@ module kt_utlb_pipe
       s1_match <= lookup_match;
       s1_stale <= inv_apply && inv_marks_world(inv_cmd, in_world);
       s1_epoch <= inv_epoch;
-      s1_beat_start <= beat_pos;
-      s1_beat_end <= beat_pos + BEAT_POS_WIDTH'(in_req.len) + 1'b1;
+      s1_beat_start <= IS_WRITE ? beat_pos : '0;
+      s1_beat_end <= IS_WRITE ? beat_pos + BEAT_POS_WIDTH'(in_req.len) + 1'b1 : '0;
     end
   end
 
@@ -301,7 +301,8 @@ module kt_utlb_pipe
 
   // Prefetch of the next page on first use
   assign prefetch_valid = s1_valid && prefetch_wanted;
-  assign prefetch.vpn = lookup_entry.vpn;
+  // The hit entry's page under its own size is the request's page
+  assign prefetch.vpn = addr_vpn(s1_req.addr);
   assign prefetch.size = lookup_entry.size;
   assign prefetch.distance = s1_set.prefetch_distance;
   assign prefetch.ctx = lookup_ctx;

@@ -290,7 +290,7 @@ module kt_utlb_queue
   // Errors
   assign error_valid = error_candidates != '0;
   assign error_id = error_req.id;
-  assign error_len = error_req.len;
+  assign error_len = IS_WRITE ? '0 : error_req.len;
   assign error_index = encode(error_select);
 
   // Records
@@ -374,8 +374,9 @@ module kt_utlb_queue
         req[i] <= push_entry.req;
         set[i] <= push_entry.set;
         tag[i] <= push_entry.tag;
-        beat_start[i] <= push_entry.beat_start;
-        beat_end[i] <= push_entry.beat_end;
+        // Reads have no W beats
+        beat_start[i] <= IS_WRITE ? push_entry.beat_start : '0;
+        beat_end[i] <= IS_WRITE ? push_entry.beat_end : '0;
         no_merge[i] <= push_entry.no_merge;
         stale[i] <= push_entry.stale || (inv_apply && inv_marks_world(
             inv_cmd, push_entry.req.prot[1]

@@ -2262,6 +2262,46 @@ module tb_utlb;
   int tests_run;
   int tests_failed;
 
+  // An apply of the other world in a fill cycle has the search port, so the request waiting
+  // on the fill gets its answer but the page is not installed. The same fill a cycle apart
+  // from the apply installs.
+  task automatic test_search_port();
+    int l2_before;
+    l2_latency_min = 3;
+    l2_latency_max = 3;
+    map_range(29'hA00, 2, perm_all);
+    for (int k = 0; k < 2; k++) begin
+      bit [VPN_WIDTH-1:0] vpn;
+      int fill_cycle;
+      int key;
+      vpn = 29'hA00 + VPN_WIDTH'(k);
+      send(new_txn(1'b0, 4'd1, page_addr(vpn), SID_MAIN, 1'b1));
+      do @(posedge clk); while (fill_at.size() == 0);
+      void'(fill_at.first(key));
+      fill_cycle = key - k;
+      do @(negedge clk); while (int'(cycle) != fill_cycle);
+      inv.apply = 1'b1;
+      inv.cmd   = '{op: CMD_INV_WORLD, world: 1'b0, vmid: '0, asid: '0, vpn: '0, sid: '0};
+      @(negedge clk);
+      inv.apply = 1'b0;
+      wait_done();
+
+      l2_before = count_l2();
+      send(new_txn(1'b0, 4'd2, page_addr(vpn, 64), SID_MAIN, 1'b1));
+      wait_done();
+      if (k == 0 && count_l2() - l2_before != 1)
+        fail($sformatf(
+             "fill in the apply cycle: %0d L2 requests on the next access, expected 1",
+             count_l2() - l2_before
+             ));
+      if (k == 1 && count_l2() - l2_before != 0)
+        fail($sformatf(
+             "fill after the apply: %0d L2 requests on the next access, expected 0",
+             count_l2() - l2_before
+             ));
+    end
+  endtask
+
   task automatic run_test(string name);
     bit timed_out;
     test_name = name;
@@ -2298,6 +2338,7 @@ module tb_utlb;
           "random_mix": test_random_mix();
           "w_lag_hits": test_w_lag_hits();
           "desc_other_stream": test_desc_other_stream();
+          "search_port": test_search_port();
           default: fail("unknown test");
         endcase
         end_checks();
@@ -2356,7 +2397,8 @@ module tb_utlb;
         "reset_traffic",
         "random_mix",
         "w_lag_hits",
-        "desc_other_stream"
+        "desc_other_stream",
+        "search_port"
     };
     if (!$value$plusargs("TEST=%s", only_test)) only_test = "";
     drive_idle_client();
