@@ -21,6 +21,12 @@ list_files = $(foreach list,$(shell sed -n 's/^-f //p' $(1)),$(call list_files,$
 # Tests
 TESTS ?=
 TEST_TIMEOUT ?= 600
+
+# On the reduced-size build the top-level tests that depend on the full sizes are reported as
+# skipped, with the reasons given in dv/tests/reduced_skip.list
+REDUCED_SIM_F := syn/reduced/kt_sim.f
+TEST_SKIP = $(if $(filter $(REDUCED_SIM_F),$(KT_SIM_F)),dv/tests/reduced_skip.list)
+TOP_TESTS = $(sort $(shell awk '!/^[[:space:]]*\#/ && NF == 2 { print $$1 }' dv/tests/tests.list))
 UNITS := $(sort $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/*.sv))))
 TOP_TB_FILES = $(filter %_pkg.sv,$(wildcard dv/ref/*.sv)) \
   $(filter-out %_pkg.sv,$(wildcard dv/ref/*.sv)) \
@@ -130,7 +136,8 @@ elab:
 test:
 	@rm -rf build/test/runs
 	@$(MAKE) -k -j$(JOBS) test-build || true
-	@JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) bash scripts/run_tests.sh $(TESTS)
+	@JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) TEST_SKIP=$(TEST_SKIP) \
+	  bash scripts/run_tests.sh $(TESTS)
 
 test-build: $(TB_STAMPS)
 
@@ -217,8 +224,11 @@ raster-frame:
 
 # The random tests over many seeds, outside CI. Each test runs on seeds 1001 up, apart
 # from the fixed seeds of dv/tests/tests.list, and every seed draws its own memory
-# latencies, backpressure and ring-model traffic.
+# latencies, backpressure and ring-model traffic. With REGRESS_REDUCED=1, the default, the
+# top-level tests of dv/tests/tests.list then run once more on the reduced-size build, without
+# those of dv/tests/reduced_skip.list. That pass rebuilds build/test/top at reduced sizes.
 REGRESS_SEEDS ?= 25
+REGRESS_REDUCED ?= 1
 REGRESS_TESTS ?= rand_single rand_mixed rand_same_page reset_traffic rand_inv_sync qch_random \
   rand_single_gated rand_mixed_gated rand_same_page_gated reset_traffic_gated dr02_fill_race \
   s1_1g_over_s2_4k inv_walk_accept_race inv_port_queue_race ring_flush_arrival \
@@ -232,8 +242,13 @@ regress:
 	@for test in $(REGRESS_TESTS); do \
 	  for seed in $$(seq 1001 $$((1000 + $(REGRESS_SEEDS)))); do echo "$$test $$seed"; done; \
 	done > $(REGRESS_DIR)/tests.list
-	@TEST_LIST=$(REGRESS_DIR)/tests.list TEST_REPORT=$(REGRESS_DIR) JOBS=$(JOBS) \
-	  TEST_TIMEOUT=$(TEST_TIMEOUT) bash scripts/run_tests.sh $(REGRESS_TESTS)
+	@status=0; TEST_LIST=$(REGRESS_DIR)/tests.list TEST_REPORT=$(REGRESS_DIR) JOBS=$(JOBS) \
+	  TEST_TIMEOUT=$(TEST_TIMEOUT) bash scripts/run_tests.sh $(REGRESS_TESTS) || status=1; \
+	if [[ $(REGRESS_REDUCED) == 1 ]]; then \
+	  echo "Top-level tests on the reduced-size build ($(REDUCED_SIM_F))"; \
+	  $(MAKE) test KT_SIM_F=$(REDUCED_SIM_F) COVERAGE=0 TESTS="$(TOP_TESTS)" || status=1; \
+	fi; \
+	exit $$status
 
 # Model checking, outside CI
 model:

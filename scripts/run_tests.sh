@@ -5,6 +5,7 @@ set -euo pipefail
 out=build/test
 report=${TEST_REPORT:-$out}
 list=${TEST_LIST:-dv/tests/tests.list}
+skip=${TEST_SKIP:-}
 runs=$report/runs
 limit=${TEST_TIMEOUT:-300}
 
@@ -100,18 +101,40 @@ if [[ $selected != "  " ]]; then
   for test in "$@"; do [[ $test == tb_* ]] || want_top=yes; done
 fi
 if [[ $want_top == yes ]] && compgen -G "dv/tb/*.sv" > /dev/null; then
+  if [[ -n $skip && ! -f $skip ]]; then
+    echo "RESULT $(basename "$skip") FAIL $skip is missing" > "$runs/skip.list.result"
+    skip=
+  fi
   if [[ ! -f $list ]]; then
     echo "RESULT tests.list FAIL $list is missing" > "$runs/tests.list.result"
   else
-    awk -v selected="$selected" -v out="$out" '
+    awk -v selected="$selected" -v out="$out" -v skip_file="$skip" '
+      BEGIN {
+        while (skip_file != "" && (getline line < skip_file) > 0) {
+          if (line ~ /^[[:space:]]*(#|$)/) continue
+          name = line
+          sub(/[[:space:]].*/, "", name)
+          reason = substr(line, length(name) + 1)
+          sub(/^[[:space:]]+/, "", reason)
+          if (reason == "") print "unparsed skip without a reason: " name
+          else skipped[name] = reason
+        }
+      }
       /^[[:space:]]*(#|$)/ { next }
       NF != 2 || $2 !~ /^[0-9]+$/ { print "unparsed " $0; next }
       selected == "  " || index(selected, " " $1 " ") || index(selected, " " $1 ":" $2 " ") ||
         index(selected, " " $1 "_gated ") {
-        print $1 ":" $2, $1, out "/top/built", out "/top/obj/Vtb_top", "+test=" $1, "+seed=" $2
+        if ($1 in skipped) print "skipped " $1 ":" $2, skipped[$1]
+        else print $1 ":" $2, $1, out "/top/built", out "/top/obj/Vtb_top", "+test=" $1, "+seed=" $2
       }' "$list" >> "$plan"
   fi
 fi
+# Tests of the skip list are reported with its reason and counted neither way
+while read -r _ id reason; do
+  echo "RESULT ${id%%:*} SKIP $reason" > "$runs/$id.result"
+  echo skip > "$runs/$id.status"
+done < <(grep '^skipped ' "$plan" || true)
+sed -i '/^skipped /d' "$plan"
 if grep -q '^unparsed ' "$plan"; then
   grep '^unparsed ' "$plan" | sed 's/^unparsed /RESULT tests.list FAIL unparsed line: /' \
     > "$runs/tests.list.result"
@@ -152,6 +175,7 @@ awk -v known_file="$known" -v counts="$report/counts.txt" '
       known[field[1]] = 1
     }
   }
+  $3 == "SKIP" { skipped++; skips = skips "  " $0 "\n"; next }
   $3 == "PASS" && $2 in known { passed++; known_passed = known_passed "  " $0 "\n"; next }
   $3 == "PASS" { passed++; next }
   $2 in known { known_failed = known_failed "  " $0 "\n"; next }
@@ -160,7 +184,8 @@ awk -v known_file="$known" -v counts="$report/counts.txt" '
     if (failures != "") printf "Failures:\n%s", failures
     if (known_failed != "") printf "Known issues, failing and not counted:\n%s", known_failed
     if (known_passed != "") printf "Known issues, now passing:\n%s", known_passed
-    print passed + 0, failed + 0 > counts
+    if (skips != "") printf "Skipped, not counted:\n%s", skips
+    print passed + 0, failed + 0, skipped + 0 > counts
   }' "$report/results.txt"
 
 if [[ -s $report/measurements.txt ]]; then
@@ -168,10 +193,10 @@ if [[ -s $report/measurements.txt ]]; then
   sed 's/^/  /' "$report/measurements.txt"
 fi
 
-read -r passed failed < "$report/counts.txt"
+read -r passed failed skipped < "$report/counts.txt"
 total=$(wc -l < "$report/results.txt")
-if ((total == 0)); then
+if ((total == skipped)); then
   echo "No test ran"
 fi
-echo "$passed passed, $failed failed"
-((failed == 0 && total > 0))
+echo "$passed passed, $failed failed$( ((skipped == 0)) || echo ", $skipped skipped")"
+((failed == 0 && total > skipped))
