@@ -199,6 +199,43 @@ Test                         Stimulus and checks
                              use the new descriptor
 ===========================  ===============================================
 
+Two more tests sweep one event cycle by cycle against a request and repeat
+the whole scenario for every offset.
+
+=====================  =====================================================
+Test                   Stimulus and checks
+=====================  =====================================================
+``fault_cons_race``    Each world's queue of four records is full, and a
+                       read of a stream beyond ``STRTAB_SIZE`` faults while
+                       software writes ``FQ_CONS`` to free one record. The
+                       write is swept from 4 cycles before the client
+                       handshake to 4 cycles after the cycle in which the
+                       record's write address appears with room in the
+                       queue, which a first read of each world measures.
+                       A write taken before that cycle must let the record
+                       through (``FQ_PROD`` advances, ``OVERFLOW`` stays
+                       clear), a later one must leave it dropped with
+                       ``OVERFLOW``, and the write in that cycle may do
+                       either
+``l2_hit_under_inv``   Reads of ports 1 to 3 hit pages that port 0 has
+                       walked, so they miss the micro-TLB and hit the L2.
+                       The latency is measured alone, with one command of
+                       another context per trial (secure ``INV_ASID`` and
+                       ``INV_S1_ADDR``, normal ``INV_VMID`` and
+                       ``INV_WORLD``, and a ring ``INV_VMID`` of another
+                       secure VMID) swept over the cycles around the
+                       lookup, and with both command queues kept full from
+                       the APB, first alone and then with the ring model
+                       flooding. Alone and with one command it must be at
+                       most 8 cycles. With the queues full only a
+                       1,000-cycle watchdog applies to each read, because
+                       the specification gives no figure there, and a read
+                       that walks instead of hitting is allowed
+=====================  =====================================================
+
+A trial whose read walks instead of hitting gives no sample, and an offset
+of the window that no trial reached fails the test.
+
 The hardest units also have testbenches of their own in ``dv/unit``. Every
 testbench runs with its bound checkers (``rtl/sva``) on, from random initial
 state, and has a cycle watchdog.
@@ -207,6 +244,14 @@ state, and has a cycle watchdog.
 every line of ``dv/tests/tests.list`` in parallel. A test that fails for a
 known design fault is listed in ``dv/tests/known_issues.list`` with its
 reason and is reported but not counted.
+
+``make test KT_SIM_F=syn/reduced/kt_sim.f`` runs the same tests on the
+reduced-size build (see Reduced sizes in the README). A test that depends on
+the full sizes, for example through a fixed count or a queue filled to its
+full-size depth, is listed in ``dv/tests/reduced_skip.list`` with the
+dependence. On that build it is reported as skipped with its reason and
+counted neither as passed nor as failed. ``make regress`` ends with this run
+unless ``REGRESS_REDUCED=0`` is given.
 
 Formal proofs
 -------------

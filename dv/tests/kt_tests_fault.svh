@@ -479,6 +479,194 @@ task automatic test_fault_quiescence();
   end
 endtask
 
+// FQ_CONS write swept across the turn of a record that meets a full queue
+longint fault_race_aw_cycle[2] = '{-1, -1};
+
+always @(posedge clk) begin
+  if (rst_n && table_bus.awvalid && table_bus.awready) begin
+    fault_race_aw_cycle[table_bus.awid[0]] = longint'(cycle);
+  end
+end
+
+// Posts an FQ_CONS write without waiting for it. The scoreboard updates the register mirror
+// when the write is taken.
+function automatic int unsigned fault_post_cons(bit world, bit [15:0] value);
+  apb_requests.push_back('{write: 1'b1, world: world, addr: kt_ref_pkg::REG_FQ_CONS,
+                         data: 32'(value), strb: 4'hf});
+  return apb_issued++;
+endfunction
+
+task automatic fault_wait_apb_idle();
+  while (apb_completed != apb_issued || apb_requests.size() != 0) @(posedge clk);
+endtask
+
+function automatic longint fault_last_accept();
+  return fault_expected.size() == 0 ? -1 : fault_expected[fault_expected.size()-1].accepted;
+endfunction
+
+// Fills the queue of the world with records from the spare port until FQ_PROD + 1 meets FQ_CONS
+task automatic fault_race_fill(bit world, int spare_port, ref int unsigned page);
+  while (!kt_ref_pkg::fq_full(
+      world
+  )) begin
+    fault_refused(spare_port, world, 4'd7, 1'b0, fault_page(page++));
+    fault_settle();
+  end
+endtask
+
+// One trial. The request and the FQ_CONS write are queued so that the write is taken about
+// offset cycles after the client handshake, and the cycles actually seen are returned.
+task automatic fault_race_trial(bit world, int port, int offset, int unsigned page,
+                                output int seen_offset, output bit written, output bit overflow,
+                                output longint aw_offset);
+  bit [15:0] cons;
+  int unsigned earlier_count;
+  int unsigned ticket;
+  bit write_error;
+  longint accepted;
+
+  fault_wait_apb_idle();
+  @(posedge clk);
+  cons = kt_ref_pkg::fq_cons[world] + 16'd1;
+  earlier_count = records_written[world];
+  fault_race_aw_cycle[world] = -1;
+  if (offset >= 1) begin
+    fault_refused(port, world, 4'd3, 1'b0, fault_page(page));
+    repeat (offset - 1) @(posedge clk);
+    ticket = fault_post_cons(world, cons);
+  end else begin
+    ticket = fault_post_cons(world, cons);
+    repeat (1 - offset) @(posedge clk);
+    fault_refused(port, world, 4'd3, 1'b0, fault_page(page));
+  end
+  while (apb_completed <= ticket) @(posedge clk);
+  apb_results.delete(ticket);
+  wait_quiet();
+  fault_drain();
+
+  accepted = fault_last_accept();
+  seen_offset = int'(fq_cons_written_at[world] - accepted);
+  written = records_written[world] != earlier_count;
+  aw_offset = written ? fault_race_aw_cycle[world] - accepted : -1;
+  fault_status(world, overflow, write_error);
+endtask
+
+task automatic test_fault_cons_race();
+  int unsigned page;
+  fault_begin(2);
+  record_latency_min = 2;
+  record_latency_max = 2;
+  page = 0;
+
+  for (int world = 0; world < 2; world++) begin
+    int port;
+    int spare_port;
+    int turn;
+    int first;
+    int last;
+    bit covered[int];
+    bit tried[int];
+    int failing[$];
+    bit [31:0] data;
+    longint reference;
+
+    port = world ? 2 : 1;
+    spare_port = world ? 3 : 0;
+
+    // Reference: the cycle, counted from the client handshake, in which the record's write
+    // address is presented when the queue has room
+    fault_race_aw_cycle[world] = -1;
+    fault_refused(port, world[0], 4'd3, 1'b0, fault_page(page++));
+    fault_settle();
+    reference = fault_race_aw_cycle[world] - fault_last_accept();
+    directed_check(fault_race_aw_cycle[world] >= 0 && reference > 0, $sformatf(
+                   "fault_cons_race: %s reference record not written", world_name(world[0])));
+    turn = int'(reference);
+    $display("INFO fault_cons_race: %s record address %0d cycles after the client handshake",
+             world_name(world[0]), turn);
+
+    // The window runs from before the handshake to past the cycle in which the record is written.
+    // A trial lands a cycle or so away from its target when the request waits for the port, so
+    // the sweep repeats with a wider range until every offset has been seen.
+    first = -4;
+    last  = turn + 4;
+    for (int attempt = 0; attempt < 3; attempt++) begin
+      int missing;
+      missing = 0;
+      for (int offset = first; offset <= last; offset++) missing += !covered.exists(offset);
+      if (missing == 0) break;
+      for (int target = first - attempt; target <= last + attempt; target++) begin
+        int seen;
+        bit written;
+        bit overflow;
+        longint aw_offset;
+        string outcome;
+        string expected;
+        bit expected_written;
+
+        if (tried.exists(target)) continue;
+        tried[target] = 1'b1;
+        fault_race_fill(world[0], spare_port, page);
+        fault_race_trial(world[0], port, target, page++, seen, written, overflow, aw_offset);
+        covered[seen] = 1'b1;
+        outcome = written ? "written" : (overflow ? "dropped with OVERFLOW" : "lost");
+        $display("INFO fault_cons_race: %s FQ_CONS write %0d cycles after the handshake: %s%s",
+                 world_name(world[0]), seen, outcome, written ? $sformatf
+                 (", address %0d cycles after it", aw_offset) : "");
+
+        // Room from the cycle after the FQ_CONS write. The record is due in the reference cycle,
+        // so a write taken at least one cycle before that must let it through, and a write taken
+        // after it must find it dropped. A write taken in that very cycle may go either way.
+        expected_written = seen < turn;
+        if (expected_written) expected = "written";
+        else expected = "dropped with OVERFLOW";
+        if (written == overflow || (seen != turn && written != expected_written)) begin
+          failing.push_back(seen);
+        end
+        directed_check(written != overflow, $sformatf(
+                       "fault_cons_race: %s FQ_CONS write %0d cycles after the handshake: record %s",
+                       world_name(
+                           world[0]
+                       ),
+                       seen,
+                       outcome
+                       ));
+        if (seen != turn) begin
+          directed_check(written == expected_written, $sformatf(
+                         "fault_cons_race: %s FQ_CONS write %0d cycles after the handshake, %0d before the record is due: record %s, expected %s",
+                         world_name(
+                             world[0]
+                         ),
+                         seen,
+                         turn - seen,
+                         outcome,
+                         expected
+                         ));
+        end
+        if (overflow) apb_write(world[0], kt_ref_pkg::REG_FQ_STATUS, 32'h1);
+        apb_read(world[0], kt_ref_pkg::REG_FQ_PROD, data);
+      end
+    end
+
+    for (int offset = first; offset <= last; offset++) begin
+      directed_check(covered.exists(offset), $sformatf(
+                     "fault_cons_race: no %s trial took FQ_CONS %0d cycles after the handshake",
+                     world_name(
+                         world[0]
+                     ),
+                     offset
+                     ));
+    end
+    if (failing.size() != 0) begin
+      string list;
+      list = "";
+      foreach (failing[i]) list = {list, $sformatf(" %0d", failing[i])};
+      $display("INFO fault_cons_race: %s failing FQ_CONS offsets:%s", world_name(world[0]), list);
+    end
+    fault_expect_all("fault_cons_race", world[0], 1'b1);
+  end
+endtask
+
 `KT_TEST(fault_port_records)
 `KT_TEST(fault_walk_records)
 `KT_TEST(fault_queue_wrap)
@@ -489,3 +677,4 @@ endtask
 `KT_TEST(fault_prefetch_silent)
 `KT_TEST(fault_no_wait)
 `KT_TEST(fault_quiescence)
+`KT_TEST(fault_cons_race)

@@ -952,6 +952,336 @@ task automatic test_inv_port_queue_race();
   end
 endtask
 
+// L2 hit latency under invalidation
+
+typedef enum int {
+  HIT_INV_ASID,
+  HIT_INV_S1_ADDR,
+  HIT_INV_VMID_NORMAL,
+  HIT_INV_WORLD_NORMAL,
+  HIT_INV_RING
+} hit_inv_kind_e;
+
+longint hit_ring_in_taken = -1;
+longint hit_ring_out_offered = -1;
+logic   hit_ring_in_ack_last = 1'b0;
+logic   hit_ring_out_req_last = 1'b0;
+
+always @(posedge clk) begin
+  hit_ring_in_ack_last  <= ring_in_ack;
+  hit_ring_out_req_last <= ring_out_req;
+  if (rst_n && ring_in_ack === 1'b1 && hit_ring_in_ack_last !== 1'b1) begin
+    hit_ring_in_taken = longint'(cycle);
+  end
+  if (rst_n && ring_out_req === 1'b1 && hit_ring_out_req_last !== 1'b1) begin
+    hit_ring_out_offered = longint'(cycle);
+  end
+end
+
+// Pages that port 0 has walked, so that ports 1 to 3 miss their micro-TLBs and hit the L2
+inv_page_t hit_pages[$];
+int unsigned hit_next_use;
+directed_stream_t hit_stream;
+
+task automatic hit_prime(int unsigned count);
+  for (int index = 0; index < int'(count); index++) begin
+    hit_pages.push_back(inv_map(hit_stream));
+    void'(inv_read(0, 4'd0, hit_pages[$], 12'h0, 8'd0));
+  end
+  wait_quiet();
+endtask
+
+// The next page and port that have not met yet
+task automatic hit_next(output inv_page_t page, output int port);
+  if (hit_next_use >= 3 * hit_pages.size()) hit_prime(4);
+  page = hit_pages[hit_next_use/3];
+  port = 1 + hit_next_use % 3;
+  hit_next_use++;
+endtask
+
+function automatic string hit_kind_name(hit_inv_kind_e kind);
+  case (kind)
+    HIT_INV_ASID: return "secure INV_ASID of another ASID";
+    HIT_INV_S1_ADDR: return "secure INV_S1_ADDR of another page";
+    HIT_INV_VMID_NORMAL: return "normal INV_VMID";
+    HIT_INV_WORLD_NORMAL: return "normal INV_WORLD";
+    default: return "ring INV_VMID of another secure VMID";
+  endcase
+endfunction
+
+function automatic int hit_latency(int port);
+  if (table_reads != 0 || latency[port][0].size() != 1) return -1;
+  return int'(latency[port][0][0]);
+endfunction
+
+// One read that should hit the L2. Returns its latency, or -1 when it walked instead.
+task automatic hit_sample(inv_page_t page, int port, output int cycles, output longint accepted);
+  int unsigned tag;
+  clear_counters();
+  tag = inv_read(port, 4'd5, page, 12'h0, 8'd0);
+  inv_wait_accepted(tag, accepted);
+  wait_quiet();
+  cycles = hit_latency(port);
+endtask
+
+// One trial with one invalidation. The command is written, or the ring message offered, about
+// offset cycles after the read is queued, and the offset actually seen is returned: from the
+// client handshake to the CMD_OP write, or to the instance's ack of the ring message.
+task automatic hit_trial(hit_inv_kind_e kind, int offset, output int seen, output int cycles);
+  inv_page_t page;
+  int port;
+  int unsigned tag;
+  int unsigned ticket;
+  int unsigned uid;
+  longint accepted;
+  bit world;
+  bit [3:0] opcode;
+
+  hit_next(page, port);
+  world = kind inside {HIT_INV_VMID_NORMAL, HIT_INV_WORLD_NORMAL};
+  opcode = kind == HIT_INV_ASID ? INV_ASID : kind == HIT_INV_S1_ADDR ? INV_S1_ADDR :
+      kind == HIT_INV_VMID_NORMAL ? INV_VMID : INV_WORLD;
+  if (kind != HIT_INV_RING) begin
+    apb_write(world, kt_ref_pkg::REG_CMD_ADDR, 32'h1F00_0000 | 32'(offset & 255));
+    apb_write(world, kt_ref_pkg::REG_CMD_CTX, {2'b0, 14'd12, 16'd99});
+  end
+  while (apb_completed != apb_issued || apb_requests.size() != 0) @(posedge clk);
+  hit_ring_in_taken = -1;
+  @(posedge clk);
+
+  clear_counters();
+  if (offset >= 0) begin
+    tag = inv_read(port, 4'd5, page, 12'h0, 8'd0);
+    repeat (offset) @(posedge clk);
+  end
+  if (kind == HIT_INV_RING) begin
+    ring.inject_inv(2, INV_VMID, 1'b0, '0, '0, 14'h3E00 | 14'(offset & 255), '0, uid);
+  end else begin
+    ticket = inv_post_op(world, opcode);
+  end
+  if (offset < 0) begin
+    repeat (-offset) @(posedge clk);
+    tag = inv_read(port, 4'd5, page, 12'h0, 8'd0);
+  end
+  inv_wait_accepted(tag, accepted);
+  if (kind != HIT_INV_RING) inv_collect(ticket);
+  wait_quiet();
+  wait_ring_idle();
+
+  cycles = hit_latency(port);
+  if (kind == HIT_INV_RING) begin
+    seen = hit_ring_in_taken < 0 ? 1000 : int'(hit_ring_in_taken - accepted);
+  end else begin
+    seen = int'(inv_op_cycle - accepted);
+  end
+endtask
+
+// Sweeps one kind of invalidation over a window of offsets and returns the worst latency
+task automatic hit_sweep(hit_inv_kind_e kind, int first, int last, output int worst);
+  bit covered[int];
+  bit tried  [int];
+  int walked;
+  worst  = 0;
+  walked = 0;
+  for (int attempt = 0; attempt < 4; attempt++) begin
+    int missing;
+    missing = 0;
+    for (int offset = first; offset <= last; offset++) missing += !covered.exists(offset);
+    if (missing == 0) break;
+    for (int target = first - 24; target <= last + 2; target++) begin
+      int seen;
+      int cycles;
+      if (kind != HIT_INV_RING && (target < first - attempt || target > last)) continue;
+      if (tried.exists(target)) continue;
+      tried[target] = 1'b1;
+      hit_trial(kind, target, seen, cycles);
+      if (cycles < 0) begin
+        walked++;
+        $display("INFO l2_hit_under_inv: %s at %0d walked, no sample", hit_kind_name(kind), seen);
+        continue;
+      end
+      $display("INFO l2_hit_under_inv: %s at %0d: L2 hit after %0d cycles", hit_kind_name(kind),
+               seen, cycles);
+      if (seen >= first && seen <= last) covered[seen] = 1'b1;
+      if (cycles > worst) worst = cycles;
+      directed_check(cycles <= 8, $sformatf(
+                     "l2_hit_under_inv: %s %0d cycles after the handshake: L2 hit after %0d cycles",
+                     hit_kind_name(
+                         kind
+                     ),
+                     seen,
+                     cycles
+                     ));
+      if (kind == HIT_INV_RING && seen > last) break;
+    end
+  end
+  for (int offset = first; offset <= last; offset++) begin
+    directed_check(covered.exists(offset), $sformatf(
+                   "l2_hit_under_inv: no L2 hit sampled with a %s %0d cycles after the handshake",
+                   hit_kind_name(
+                       kind
+                   ),
+                   offset
+                   ));
+  end
+  $display("INFO l2_hit_under_inv: %s: worst %0d cycles, %0d trials walked", hit_kind_name(kind),
+           worst, walked);
+endtask
+
+// Both banks write INV_VMID of VMIDs no stream uses as fast as the APB allows. A command that
+// finds its queue full is refused, so both queues stay full.
+bit hit_flood_on = 1'b0;
+
+task automatic hit_local_flood();
+  fork
+    begin
+      int unsigned count;
+      count = 0;
+      while (hit_flood_on) begin
+        apb_result_t result;
+        bit world;
+        world = count[0];
+        apb_transfer(
+            '{
+                write: 1'b1,
+                world: world,
+                addr: kt_ref_pkg::REG_CMD_CTX,
+                data: {2'b0, 14'h3D00 | 14'(count[8:1]), 16'h0},
+                strb: 4'hf
+            },
+            result);
+        apb_transfer(
+            '{
+                write: 1'b1,
+                world: world,
+                addr: kt_ref_pkg::REG_CMD_OP,
+                data: 32'(INV_VMID),
+                strb: 4'hf
+            },
+            result);
+        count++;
+      end
+    end
+  join_none
+endtask
+
+// A read that walks instead of hitting is allowed, because an invalidation may clear more than
+// it names, so the watchdog covers every read and the hit figure only the reads that hit
+task automatic hit_saturated(string label, int unsigned samples, output int worst_hit,
+                             output int worst_read);
+  int walked;
+  int unsigned sent;
+  int unsigned forwarded;
+  worst_hit = -1;
+  worst_read = 0;
+  walked = 0;
+  sent = ring.sent_by_instance[1];
+  forwarded = ring.forwarded_by_instance[1];
+  repeat (200) @(posedge clk);
+  for (int index = 0; index < int'(samples); index++) begin
+    inv_page_t page;
+    int port;
+    int cycles;
+    int read_cycles;
+    longint accepted;
+    hit_next(page, port);
+    hit_sample(page, port, cycles, accepted);
+    read_cycles = latency[port][0].size() == 1 ? int'(latency[port][0][0]) : 100_000;
+    if (read_cycles > worst_read) worst_read = read_cycles;
+    if (cycles < 0) walked++;
+    else if (cycles > worst_hit) worst_hit = cycles;
+    directed_check(read_cycles <= 1000, $sformatf(
+                   "l2_hit_under_inv: %s: read valid downstream after %0d cycles, past the 1,000-cycle watchdog",
+                   label,
+                   read_cycles
+                   ));
+    repeat ($urandom_range(20)) @(posedge clk);
+  end
+  $display(
+      "INFO l2_hit_under_inv: %s: %0d of %0d reads hit the L2, %0d walked, %0d local INV sent and %0d INV forwarded meanwhile",
+      label, samples - walked, samples, walked, ring.sent_by_instance[1] - sent,
+      ring.forwarded_by_instance[1] - forwarded);
+endtask
+
+function automatic void hit_report(string label, int worst[2]);
+  if (worst[0] < 0) $display("MEASURE l2_hit_latency_%s none, every read walked", label);
+  else $display("MEASURE l2_hit_latency_%s %0d cycles (no target)", label, worst[0]);
+  $display("MEASURE l2_resident_read_latency_%s %0d cycles watchdog <= 1000", label, worst[1]);
+endfunction
+
+task automatic test_l2_hit_under_inv();
+  int alone;
+  int single;
+  int saturated[2];
+  int local_only[2];
+  int worst;
+  bit [31:0] status;
+  hit_inv_kind_e kinds[5] = '{
+      HIT_INV_ASID,
+      HIT_INV_S1_ADDR,
+      HIT_INV_VMID_NORMAL,
+      HIT_INV_WORLD_NORMAL,
+      HIT_INV_RING
+  };
+
+  inv_begin();
+  set_down_latency(1, 4);
+  ring.set_delays(0, 0, 0, 0);
+  hit_stream = directed_stream(1'b0, 8'd12, 1'b1, 1'b1, 16'd12, 14'd12);
+  hit_pages.delete();
+  hit_next_use = 0;
+  hit_prime(4);
+
+  // Alone
+  alone = 0;
+  for (int index = 0; index < 6; index++) begin
+    inv_page_t page;
+    int port;
+    int cycles;
+    longint accepted;
+    hit_next(page, port);
+    hit_sample(page, port, cycles, accepted);
+    directed_check(cycles >= 0, "l2_hit_under_inv: a read of an L2-resident page walked");
+    if (cycles > alone) alone = cycles;
+  end
+  $display("MEASURE l2_hit_latency_alone %0d cycles target <= 8", alone);
+  directed_check(alone <= 8, $sformatf("l2_hit_under_inv: L2 hit alone after %0d cycles", alone));
+
+  // One apply per trial. The flush of the other world applies two cycles after its write, and
+  // the queued and ring commands a few cycles after theirs, so the windows start early enough to
+  // put an apply in every cycle of the lookup.
+  single = 0;
+  foreach (kinds[index]) begin
+    case (kinds[index])
+      HIT_INV_WORLD_NORMAL: hit_sweep(kinds[index], -4, 8, worst);
+      HIT_INV_RING: hit_sweep(kinds[index], -2, 8, worst);
+      default: hit_sweep(kinds[index], -14, 8, worst);
+    endcase
+    if (worst > single) single = worst;
+  end
+  $display("MEASURE l2_hit_latency_one_inv %0d cycles target <= 8", single);
+
+  // Both queues full and the ring flooded
+  ring.take_delay_min = 0;
+  ring.take_delay_max = 0;
+  hit_flood_on = 1'b1;
+  hit_local_flood();
+  hit_saturated("both queues full", 24, local_only[0], local_only[1]);
+  ring.flood = 1'b1;
+  hit_saturated("both queues full and the ring flooded", 24, saturated[0], saturated[1]);
+  ring.flood   = 1'b0;
+  hit_flood_on = 1'b0;
+  while (apb_completed != apb_issued || apb_requests.size() != 0) @(posedge clk);
+  for (int world = 0; world < 2; world++) begin
+    read_raw(world[0], kt_ref_pkg::REG_CMD_STATUS, status);
+    if (status[8]) apb_write(world[0], kt_ref_pkg::REG_CMD_STATUS, 32'h100);
+  end
+  ring.take_delay_max = 3;
+  wait_ring_idle();
+  hit_report("queues_full", local_only);
+  hit_report("saturated", saturated);
+endtask
+
 // Commands
 
 // Each scope clears at least what it names, seen through reads after a sync. Pages it does not
@@ -1194,3 +1524,4 @@ endtask
 `KT_TEST(inv_port_queue_race)
 `KT_TEST(inv_scopes)
 `KT_TEST(inv_command_errors)
+`KT_TEST(l2_hit_under_inv)
