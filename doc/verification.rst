@@ -246,7 +246,7 @@ known design fault is listed in ``dv/tests/known_issues.list`` with its
 reason and is reported but not counted.
 
 ``make test KT_SIM_F=syn/reduced/kt_sim.f`` runs the same tests on the
-reduced-size build (see Reduced sizes in the README). A test that depends on
+reduced-size build (see *Keene-TLB*, Reduced sizes). A test that depends on
 the full sizes, for example through a fixed count or a queue filled to its
 full-size depth, is listed in ``dv/tests/reduced_skip.list`` with the
 dependence. On that build it is reported as skipped with its reason and
