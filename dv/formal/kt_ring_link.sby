@@ -1,6 +1,5 @@
 [options]
 mode prove
-multiclock on
 
 [engines]
 abc --keep-going pdr
@@ -8,6 +7,13 @@ abc --keep-going pdr
 [script]
 read_slang kt_size_pkg.sv kt_pkg.sv kt_sync.sv kt_inv_ring_tx.sv kt_inv_ring_rx.sv kt_ring_link_formal.sv --top kt_ring_link_formal
 prep -top kt_ring_link_formal
+flatten
+async2sync
+chformal -lower
+dffunmap
+techmap
+techmap -map kt_ring_link_ticks.v t:$_DFF_P_
+select -assert-none t:$_*DFF* t:$_DLATCH*
 
 [files]
 ../../rtl/pkg/kt_size_pkg.sv
@@ -16,3 +22,4 @@ prep -top kt_ring_link_formal
 ../../rtl/inv/kt_inv_ring_tx.sv
 ../../rtl/inv/kt_inv_ring_rx.sv
 kt_ring_link_formal.sv
+kt_ring_link_ticks.v

@@ -16,7 +16,7 @@ module kt_ring_link_formal
     input logic load_watched,
     input logic take_ready
 );
-  localparam int SETTLE_WIDTH = 6;
+  localparam int SETTLE_WIDTH = $clog2(SETTLE_CYCLES + 1);
 
   logic load_ready;
   logic ring_req;
@@ -125,27 +125,35 @@ module kt_ring_link_formal
     end
   end
 
-  // Clock ratio. Each side counts its own edges and records the other
-  // side's count at each of its edges.
-  logic [2:0] tx_edges = '0;
-  logic [2:0] rx_edges = '0;
-  logic [2:0] tx_edges_seen = '0;
-  logic [2:0] rx_edges_seen = '0;
+  // Clock ratio. Each side toggles a flag at its edges and counts its own edges
+  // since it last saw the other side's flag change.
+  localparam int RUN_WIDTH = $clog2(CLOCK_RATIO + 2);
+
+  logic tx_toggle = 1'b0;
+  logic rx_toggle = 1'b0;
+  logic tx_toggle_seen = 1'b0;
+  logic rx_toggle_seen = 1'b0;
+  logic [RUN_WIDTH-1:0] tx_run = '0;
+  logic [RUN_WIDTH-1:0] rx_run = '0;
 
   always_ff @(posedge tx_clk) begin
-    tx_edges <= tx_edges + 1'b1;
-    rx_edges_seen <= rx_edges;
+    tx_toggle <= !tx_toggle;
+    rx_toggle_seen <= rx_toggle;
+    if (rx_toggle != rx_toggle_seen) tx_run <= RUN_WIDTH'(1);
+    else if (tx_run <= RUN_WIDTH'(CLOCK_RATIO)) tx_run <= tx_run + 1'b1;
   end
 
   always_ff @(posedge rx_clk) begin
-    rx_edges <= rx_edges + 1'b1;
-    tx_edges_seen <= tx_edges;
+    rx_toggle <= !rx_toggle;
+    tx_toggle_seen <= tx_toggle;
+    if (tx_toggle != tx_toggle_seen) rx_run <= RUN_WIDTH'(1);
+    else if (rx_run <= RUN_WIDTH'(CLOCK_RATIO)) rx_run <= rx_run + 1'b1;
   end
 
   always_comb begin
     if (CLOCK_RATIO != 0) begin
-      assume (3'(tx_edges - tx_edges_seen) <= 3'(CLOCK_RATIO));
-      assume (3'(rx_edges - rx_edges_seen) <= 3'(CLOCK_RATIO));
+      assume (tx_run <= RUN_WIDTH'(CLOCK_RATIO));
+      assume (rx_run <= RUN_WIDTH'(CLOCK_RATIO));
     end
   end
 
