@@ -187,11 +187,18 @@ RING_SETTLE     15       Cycles after reset in which the ring node acts on
 ==============  =======  ====================================================
 
 The two ring neighbours may run on clocks unrelated to ``clk``. The
-integrator must set ``RING_SETTLE`` to at least 3 * ceil(f_clk / f_slow) + 4,
-where ``f_slow`` is the slower of the two neighbours' clock frequencies. The
-default therefore covers neighbours down to a third of the instance's
-frequency, and 4,095 covers a ratio of about 1,360. Simulation stops with an
-assertion of the ring checker on a value outside the range.
+integrator must set ``RING_SETTLE`` to at least
+(3 + A) * ceil(f_clk / f_slow) + 4, where ``f_slow`` is the slower of the two
+neighbours' clock frequencies and ``A`` is the reaction time of the
+downstream neighbour in its own cycles: how late after its synchronized
+``ring_out_req`` falls it may still raise ``ring_out_ack``. A Keene-TLB
+instance answers in the cycle it decides, so ``A`` = 0 between instances, the
+default covers neighbours down to a third of the instance's frequency, and
+4,095 covers a ratio of about 1,360. A neighbour that commits to a take and
+answers up to three of its cycles later has ``A`` = 3 and needs 16 at half
+the frequency. Simulation stops with an assertion of the ring checker on a
+value outside the range. A neighbour outside the rule is not supported (see
+*Shootdown ring and sync protocol*, Links).
 
 Translation
 -----------

@@ -93,17 +93,54 @@ Three rules make the phase safe across resets of either side.
   null's ack. Worse, new data loaded while a slow receiver still samples the
   old req can be sampled while it changes.
 
+How late a receiver may still answer is a rule of the link. Its reaction
+time ``A`` is the number of its own cycles from the edge at which its
+synchronized req falls to the last edge at which it may still raise ack for
+that req. kt_inv_ring_rx decides in every cycle on its current synchronized
+req and raises ack at the end of that cycle, so its ack can rise at the edge
+where the synchronized req falls but never later, and ``A`` = 0 for a
+Keene-TLB neighbour. A receiver that commits to a take on its first sample of
+req and raises ack three cycles later, whether or not req is still high, has
+``A`` = 3. Every receiver raises ack only after it has seen req, and lowers it
+only after its synchronized req is low.
+
 ``RING_SETTLE`` is a parameter of ``kt_top`` (default 15, a 12-bit counter).
 The integrator must set it to at least
 
-    RING_SETTLE >= 3 * ceil(f_node / f_slow) + 4
+    RING_SETTLE >= (3 + A) * ceil(f_node / f_slow) + 4
 
-where ``f_node`` is the instance's clock and ``f_slow`` the slower of the
-clocks of its two ring neighbours. The time covers two synchronizer stages
-and one reaction cycle at the neighbour, our own synchronizer, and two cycles
-of margin. The default covers neighbours down to a third of the node's
-frequency. A value below 15 or above 4,095 stops simulation through an
-assertion of the ring checker, and 4,095 covers a ratio of up to about 1,360.
+where ``f_node`` is the instance's clock, ``f_slow`` the slower of the
+clocks of its two ring neighbours and ``A`` the reaction time of the
+downstream neighbour, which receives ``ring_out``. The time covers two
+synchronizer stages, one reaction cycle and ``A`` late cycles at the
+neighbour, our own synchronizer, and two cycles of margin. Some examples:
+
+=================  ===  ========================
+f_node / f_slow    A    Least ``RING_SETTLE``
+=================  ===  ========================
+1                  0    7
+3                  0    13
+4                  0    16
+2                  3    16
+4                  3    28
+=================  ===  ========================
+
+The default covers Keene-TLB neighbours down to a third of the node's
+frequency. The link harnesses of *Verification* (Formal proofs) prove the
+link with the least settle that the formula gives for ``A`` = 0 at ratios of
+up to two and up to four. A value below 15 or above 4,095 stops simulation through an
+assertion of the ring checker, and 4,095 covers (3 + A) times the ratio up
+to 4,091.
+
+A neighbour outside the rule is not supported. Its ack for a handshake that
+our reset cut short can then rise after our settle time, while we offer the
+null. We end the null on it, so the receiver never sees the null and keeps
+the phase of the message it took before our reset. If that phase equals the
+phase of our next message, the message is dropped as a repeat, and when that
+message is our RESET the node stays fenced until another RESET reaches it.
+A late ack that comes after our new req has risen looks exactly like the
+answer to it, so the RTL has no check for it. The ring model of the
+top-level testbench reports such an ack as a breach of this rule.
 
 A node stopped by its Q-Channel while a neighbour is reset with req high is
 safe, although the neighbour's settle counts its own cycles while our clock

@@ -76,88 +76,99 @@ waits for that record before it takes a message or an ack.
 The reset, Q-Channel, ring-collision, ring-clock and ring-progress tests are
 these.
 
-=========================  =================================================
-Test                       Stimulus and checks
-=========================  =================================================
-``reset_instance_all``     Reset with traffic on all four ports, walks out,
-                           commands queued and ring traffic held. Client AR
-                           and AW on every port, APB and a ring message are
-                           offered in the first cycle after reset. The
-                           message is acknowledged and forwarded at most
-                           once, every register reads its reset value and
-                           each stream reads its descriptor and leaf PTE
-                           again
-``reset_neighbour_links``  Ring neighbours reset in each phase of a
-                           handshake on ring_in and on ring_out under
-                           traffic, commands and syncs
-``qch_idle_stop``          Accept when idle, then each kind of request alone
-                           and all together wait at the closed ports and
-                           complete after the exit
-``qch_wake_ring_ack``      Neighbours at three times the instance's
-                           frequency. With ``clk`` stopped by the clock
-                           controller, a raw ring_out_ack alone raises
-                           QACTIVE and its fall lowers it, and in eight more
-                           stops a model message offered on ring_in wakes
-                           the clock and is taken once
-``qch_deny_disabled``      Deny with ``ACCEPT_ENABLE`` clear, traffic while
-                           denied, and a reset in STOPPED with QREQn held low
-``qch_deny_busy``          Deny with a transaction downstream, a walk, a
-                           prefetch walk alone, queued commands, and PSEL in
-                           the answering cycle
-``qch_deny_fault_record``  Deny with a fault record waiting for its write
-``qch_ring_in_flight``     Requests at every point of a handshake on each
-                           ring link
-``qch_ring_wake``          A ring request that rises in each cycle around the
-                           accept and one that arrives while stopped
-``qch_random``             Entry and exit at random times under traffic,
-                           commands, syncs and ring traffic
-``gated_test_enable``      Every ``CLOCK_GATE`` bit set. With
-                           ``test_enable`` low each gated clock is seen to
-                           stop while its unit is idle, with it high no
-                           gated clock stops, traffic in both worlds matches
-                           the reference model and an idle request is
-                           accepted
-``ring_flush_arrival``     World flushes of both banks written one cycle
-                           later in each trial against back-to-back ring
-                           INVs. Every INV leaves once in arrival order,
-                           the flushed world walks again, the other world
-                           keeps its entries and syncs complete
-``qch_stop_ring_traffic``  Neighbours at a quarter of the frequency send 60
-                           messages at gaps of their own cycles while the
-                           controller stops and starts ``clk`` at random
-                           times, with client traffic, commands and syncs
-                           between the stops
-``ring_clock_quarter``     Neighbours at a quarter of the frequency. Each of
-                           16 rounds resets the ring_in or the ring_out
-                           neighbour 0 to 15 cycles after one phase of a
-                           handshake on its link begins, under traffic,
-                           commands and syncs, then resets the instance in
-                           the same way with its own commands and model
-                           messages in flight. The phases rotate, and half
-                           of the instance resets last at most 4 cycles.
-                           Every model message must return, every later
-                           sync must complete and ``STATUS.RING_RESET`` must
-                           be set after each neighbour's reset
-``ring_clock_triple``      The same at three times the frequency
-``ring_clock_late_ack``    Neighbours at a quarter of the frequency, and the
-                           first node raises ack three of its cycles after
-                           it decides to take a message. In 24 trials the
-                           instance is reset for one cycle 0 to 23 cycles
-                           after its INV rises on ring_out. Its RESET must
-                           come back and a sync must complete after each
-                           trial
-``ring_local_progress``    The last model node always has a message ready
-                           and every node forwards at once. The first node
-                           acknowledges at once in the first phase and 4 to
-                           8 of its cycles late in the second, so that the
-                           instance's buffer stays full. In each phase 12
-                           INVs and SYNCs written one at a time to the
-                           secure bank each wait from their ``CMD_OP`` write
-                           until their req rises on ring_out. The test
-                           prints the worst wait of each phase and fails
-                           unless every wait is within
-                           ``+ring_progress_bound``, which it requires
-=========================  =================================================
+================================  =================================================
+Test                              Stimulus and checks
+================================  =================================================
+``reset_instance_all``            Reset with traffic on all four ports, walks out,
+                                  commands queued and ring traffic held. Client AR
+                                  and AW on every port, APB and a ring message are
+                                  offered in the first cycle after reset. The
+                                  message is acknowledged and forwarded at most
+                                  once, every register reads its reset value and
+                                  each stream reads its descriptor and leaf PTE
+                                  again
+``reset_neighbour_links``         Ring neighbours reset in each phase of a
+                                  handshake on ring_in and on ring_out under
+                                  traffic, commands and syncs
+``qch_idle_stop``                 Accept when idle, then each kind of request alone
+                                  and all together wait at the closed ports and
+                                  complete after the exit
+``qch_wake_ring_ack``             Neighbours at three times the instance's
+                                  frequency. With ``clk`` stopped by the clock
+                                  controller, a raw ring_out_ack alone raises
+                                  QACTIVE and its fall lowers it, and in eight more
+                                  stops a model message offered on ring_in wakes
+                                  the clock and is taken once
+``qch_deny_disabled``             Deny with ``ACCEPT_ENABLE`` clear, traffic while
+                                  denied, and a reset in STOPPED with QREQn held low
+``qch_deny_busy``                 Deny with a transaction downstream, a walk, a
+                                  prefetch walk alone, queued commands, and PSEL in
+                                  the answering cycle
+``qch_deny_fault_record``         Deny with a fault record waiting for its write
+``qch_ring_in_flight``            Requests at every point of a handshake on each
+                                  ring link
+``qch_ring_wake``                 A ring request that rises in each cycle around the
+                                  accept and one that arrives while stopped
+``qch_random``                    Entry and exit at random times under traffic,
+                                  commands, syncs and ring traffic
+``gated_test_enable``             Every ``CLOCK_GATE`` bit set. With
+                                  ``test_enable`` low each gated clock is seen to
+                                  stop while its unit is idle, with it high no
+                                  gated clock stops, traffic in both worlds matches
+                                  the reference model and an idle request is
+                                  accepted
+``ring_flush_arrival``            World flushes of both banks written one cycle
+                                  later in each trial against back-to-back ring
+                                  INVs. Every INV leaves once in arrival order,
+                                  the flushed world walks again, the other world
+                                  keeps its entries and syncs complete
+``qch_stop_ring_traffic``         Neighbours at a quarter of the frequency send 60
+                                  messages at gaps of their own cycles while the
+                                  controller stops and starts ``clk`` at random
+                                  times, with client traffic, commands and syncs
+                                  between the stops
+``ring_clock_quarter``            Neighbours at a quarter of the frequency. Each of
+                                  16 rounds resets the ring_in or the ring_out
+                                  neighbour 0 to 15 cycles after one phase of a
+                                  handshake on its link begins, under traffic,
+                                  commands and syncs, then resets the instance in
+                                  the same way with its own commands and model
+                                  messages in flight. The phases rotate, and half
+                                  of the instance resets last at most 4 cycles.
+                                  Every model message must return, every later
+                                  sync must complete and ``STATUS.RING_RESET`` must
+                                  be set after each neighbour's reset
+``ring_clock_triple``             The same at three times the frequency
+``ring_clock_late_ack``           Neighbours at half the frequency, and the
+                                  first node commits to a take on its first
+                                  sample of req and raises ack three of its
+                                  cycles later even if req has fallen
+                                  (``A`` = 3, inside the ``RING_SETTLE``
+                                  rule at the testbench's 16). In 24 trials
+                                  the instance is reset for one cycle 0 to
+                                  23 cycles after its INV rises on ring_out.
+                                  Its RESET must come back and a sync must
+                                  complete after each trial, and no late
+                                  ack may reach the instance after its
+                                  settle time
+``ring_clock_late_ack_outside``   The same at a quarter of the frequency,
+                                  where the rule asks for 28. The ring
+                                  model must report a late ack that reaches
+                                  the instance after its settle time as a
+                                  breach of the rule, which ends the test.
+                                  It fails if no trial shows one
+``ring_local_progress``           The last model node always has a message ready
+                                  and every node forwards at once. The first node
+                                  acknowledges at once in the first phase and 4 to
+                                  8 of its cycles late in the second, so that the
+                                  instance's buffer stays full. In each phase 12
+                                  INVs and SYNCs written one at a time to the
+                                  secure bank each wait from their ``CMD_OP`` write
+                                  until their req rises on ring_out. The test
+                                  prints the worst wait of each phase and fails
+                                  unless every wait is within
+                                  ``+ring_progress_bound``, which it requires
+================================  =================================================
 
 Every test in this table also runs the three invariants of the scoreboard
 and the ring model's checks: order of forwarded messages, sequence numbers,
@@ -356,15 +367,12 @@ property. With a queue that does not take a sent sync off its count of syncs,
 Q-Channel and ring harnesses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Four more harnesses take the real RTL of kt_power, of the origin table of the
+Five more harnesses take the real RTL of kt_power, of the origin table of the
 ring node, and of one ring link (the sender ``kt_inv_ring_tx`` of one node and
 the receiver ``kt_inv_ring_rx`` of the next, each with its own ``kt_sync``).
 A property that fails names the label of its assertion in the log. The times
 below are those that ``make formal`` printed on a shared 8-core machine with a
 load average of about 30, so they are well above what an idle machine needs.
-``kt_ring_link_half`` sits in ``dv/formal/manual`` and is run by hand with
-``sby -f kt_ring_link_half.sby`` from there, because it no longer closes
-within the time of ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -398,7 +406,7 @@ within the time of ``make formal``.
      - smtbmc bitwuzla, k-induction depth 2, unbounded
      - proved
      - 9 s
-   * - ``kt_ring_link``, any clock ratio
+   * - ``kt_ring_link``, any clock ratio, settle of 15
      - ``data_stable``: data stable while req is high.
        ``taken_at_most_once``: the watched message is taken at most once.
        ``taken_before_ack``: the watched message, offered after the settle
@@ -409,14 +417,19 @@ within the time of ``make formal``.
      - abc pdr with keep-going, unbounded
      - ``data_stable`` and ``taken_at_most_once`` proved,
        ``taken_before_ack`` and ``ack_of_message`` fail (known issue)
-     - 60 s
-   * - ``kt_ring_link_half``, at most two edges of either clock between two
-       edges of the other, by hand
+     - 16 s
+   * - ``kt_ring_link_bounded``, at most two edges of either clock between
+       two edges of the other, settle of 10
      - The three handshake properties above
-     - abc pdr with keep-going, unbounded
-     - proved on the link before the redesign, undecided on the redesigned
-       link when stopped at 900 s
-     - 272 s before, over 900 s after
+     - abc pdr, unbounded
+     - proved
+     - 55 s
+   * - ``kt_ring_link_quarter``, at most four edges of either clock between
+       two edges of the other, settle of 16
+     - The three handshake properties above
+     - abc pdr, unbounded
+     - proved
+     - 54 s
 
 The kt_power harness lets the controller move QREQn only as the Q-Channel
 allows, that is, lower it in RUN and raise it in STOPPED or DENIED. It judges
@@ -443,11 +456,18 @@ model's own invariants (entries packed from the bottom, flags only on SYNCs,
 drains ahead of an entry at most those open) are asserted too, which lets the
 induction close at depth 2.
 
-In the link harnesses each node has its own clock, a free input, and
-``multiclock on`` lets each clock have an edge or none at every step of the
-solver, alone or with the other, so every ratio and phase is covered. Each
-reset is free and synchronous to its own clock, and each node counts its own
-15-cycle settle as the ring node does. The receiving node takes an arrival
+In the link harnesses each node has its own clock, a free input. The proof
+flow maps every flip-flop to one of the solver's step that loads only while
+the clock input of its node is high (``dv/formal/kt_ring_link_ticks.v``), so
+each step is an edge of one clock, of both or of neither, and every ratio and
+phase is covered. We use this in place of ``multiclock on``, which samples
+every flip-flop and clock once more, because with it the bounded proof was
+still open after 900 s. Each reset is free and synchronous to its own clock,
+and each node counts its own settle as the ring node does, 15 cycles in
+``kt_ring_link`` and the least that the ``RING_SETTLE`` rule of *Shootdown
+ring and sync protocol*, Links, allows for ``A`` = 0 in the bounded
+harnesses (3 * 2 + 4 = 10 and 3 * 4 + 4 = 16). A bound of R edges means that
+neither clock is more than R times faster than the other. The receiving node takes an arrival
 whenever it likes. One message is watched. It is offered with both nodes out
 of reset and settled, and the properties about it hold until either node is
 reset again, because a reset may lose a message or let it be taken twice by
@@ -459,7 +479,9 @@ On this release ``kt_ring_link`` ends with a counterexample, which is listed
 in ``dv/formal/known_failures.list`` and does not fail ``make formal``. The
 ring link now starts with a null after each reset of the sender and carries a
 phase bit, and the settle time is the parameter ``RING_SETTLE`` (15 by
-default, which the harness uses). The counterexample runs as follows.
+default, which the harness uses). The counterexample below was found with
+``multiclock on``. The current flow fails the same two properties, and we have
+not compared its trace step by step with this one.
 
 * Stimulus: the sender offers its first null and is reset at its next edge,
   with req high. The receiver's clock is much slower, and its next edge comes
@@ -478,15 +500,18 @@ its late ack ended the next message's handshake. The phase bit stops a
 second copy, but the sender still cannot tell which handshake an ack
 answers, so the settle time must outlast the slower neighbour's late answer.
 
-Before the redesign ``kt_ring_link_half`` proved the three handshake
-properties with a settle of 15 while each clock has at most two edges between
-two edges of the other. On the redesigned link the same proof was still open
-when ``make formal`` stopped it after 900 s (311 s of engine time), so that
-range is not proved for the redesign yet. Before the redesign we also ran it
-with bounds of three and of six edges, and both proved (in 530 s and 835 s on
-the same loaded machine). The limit for a settle of 15 therefore lay between
-six sender edges per receiver edge and the thirteen of the first
-counterexample. We have not repeated these runs on the redesigned link.
+With the clock ratio bounded the handshake properties hold.
+``kt_ring_link_bounded`` proves them at a ratio of up to two with a settle of
+10 cycles, and ``kt_ring_link_quarter`` at up to four with 16, the setting of
+the top-level testbench. To see how much of the rule the proofs use, we also
+ran the bounded harness by hand with other settles (``-G SETTLE_CYCLES``).
+At a ratio of up to two it fails at a settle of 5 and is proved at 6, 7, 8, 9
+and 15. At up to four it fails at 9 and is proved at 10, 12, 13, 14 and 15.
+The harness has no metastability, so the least safe settles it finds (6 and
+10) lie R + 2 cycles below the rule for a bound of R, and the rule keeps that
+margin for a synchronizer flop that resolves late. The harnesses have no
+late-committing receiver, so the term ``A`` of the rule is shown only by the
+top-level tests ``ring_clock_late_ack`` and ``ring_clock_late_ack_outside``.
 
 The same properties run in simulation. ``kt_power_sva`` holds the kt_power
 properties (``a_accept_from_request`` to ``a_apb_setup_first``, with the older
@@ -496,7 +521,7 @@ properties (``a_four_entries`` to ``a_sync_done_on_complete``). The link's
 data check is the sending-link group of ``kt_inv_ring_sva``. The three
 handshake properties of the link have no simulation counterpart. They need
 both ends of a link in RTL, which only ``tb_ring`` has, and it runs all its
-nodes on one clock, a case that ``kt_ring_link_half`` covers.
+nodes on one clock, a case that ``kt_ring_link_bounded`` covers.
 The pending-queue harness runs the write queue (the read queue is the same
 logic without the W sink) at four entries through its ``DEPTH`` parameter.
 Every input is free except for the rules its neighbours keep: a push only

@@ -1,6 +1,7 @@
 // Ring model: the three other instances of the shootdown ring, with checks of the instance's side
 module tb_ring_model #(
-    parameter int INSTANCE_PERIOD = 10
+    parameter int INSTANCE_PERIOD = 10,
+    parameter int INSTANCE_SETTLE = 15
 ) (
     input logic clk,
     input logic neighbour_clk,
@@ -136,7 +137,17 @@ module tb_ring_model #(
   message_t last_from_instance;
   int unsigned violations = 0;
 
+  // A test that places a neighbour outside the RING_SETTLE rule on purpose sets
+  // expect_settle_breach. The late ack is then counted, and the link faults that follow it are
+  // shown without failing the test.
+  bit expect_settle_breach = 1'b0;
+  int unsigned settle_breaches = 0;
+
   function automatic void violation(string message);
+    if (expect_settle_breach && settle_breaches != 0) begin
+      $display("INFO ring after the late ack: %s (neighbour cycle %0d)", message, ring_cycle);
+      return;
+    end
     violations++;
     fail($sformatf("ring: %s (neighbour cycle %0d)", message, ring_cycle));
   endfunction
@@ -668,73 +679,127 @@ module tb_ring_model #(
     if (out_ack) ack_high_at = longint'(cycle);
   end
 
-  // The first model node takes messages from ring_out
+  // The first model node takes messages from ring_out. By default it decides in each of its
+  // cycles on its synchronized req and data as kt_inv_ring_rx does, raising ack at the end of a
+  // cycle in which it sees req, and it gives up a take it was waiting for once req is gone.
+  // With late_commit it commits on its first sample of req and raises ack take_delay cycles
+  // later even if req has fallen meanwhile, a neighbour that can answer up to
+  // max(take_delay_max, 1) of its cycles after its synchronized req falls.
+  bit late_commit = 1'b0;
+  message_t out_data_q;
+  longint req_seen_at = 0;
+  int ack_incarnation = 0;
+  longint ack_lateness = 0;
+
   always @(posedge neighbour_clk) begin
     logic req_seen;
+    bit waiting;
+    message_t message;
     // The instance's outputs are unknown until its reset has been sampled once
     out_req_sync <= {out_req_sync[SYNC_DEPTH-2:0], out_req && cycle >= 2};
     req_seen = out_req_sync[out_sync_stages-1];
+    out_data_q <= out_data;
+    if (req_seen) req_seen_at = ring_cycle;
 
     if (!link_settled(0)) begin
       out_ack <= 1'b0;
       take_state <= TAKE_IDLE;
+    end else if (take_state == TAKE_ACKED) begin
+      if (!req_seen) begin
+        out_ack <= 1'b0;
+        take_state <= TAKE_IDLE;
+      end
     end else begin
-      case (take_state)
-        TAKE_IDLE: begin
-          // On its own clock the node can see req before the check above has recorded its rise
-          // at the next instance edge, and then waits for that record
-          if (req_seen && can_take(0) && !(own_clock && out_req && !out_req_last)) begin
-            take_at <= ring_cycle + longint'(pick(take_delay_min, take_delay_max));
-            take_state <= TAKE_WAIT;
-            taken_data = out_data;
+      // On its own clock the node can see req before the check above has recorded its rise at
+      // the next instance edge, and then waits for that record
+      waiting = take_state == TAKE_WAIT;
+      if (!waiting && req_seen && can_take(0) && !(own_clock && out_req && !out_req_last)) begin
+        take_at = ring_cycle + longint'(pick(take_delay_min, take_delay_max));
+        taken_data = out_data;
+        taken_rise = out_rise;
+        taken_open = out_rise_open;
+        taken_incarnation = out_rise_incarnation;
+        take_state <= TAKE_WAIT;
+        waiting = !late_commit;
+      end
+
+      if (waiting && !late_commit && !req_seen) begin
+        take_state <= TAKE_IDLE;
+      end else if (waiting && ring_cycle >= take_at && can_take(0)) begin
+        if (late_commit) begin
+          // On one clock the data is read when the ack rises. On its own clock the node keeps
+          // what it saw with req, so a late ack after an instance reset acknowledges the old
+          // message.
+          message = own_clock ? taken_data : out_data;
+          if (!own_clock) begin
             taken_rise = out_rise;
             taken_open = out_rise_open;
             taken_incarnation = out_rise_incarnation;
           end
+        end else begin
+          message = out_data_q;
+          taken_rise = out_rise;
+          taken_open = out_rise_open;
+          taken_incarnation = out_rise_incarnation;
         end
-        TAKE_WAIT: begin
-          if (ring_cycle >= take_at && can_take(0)) begin
-            message_t message;
-            // On one clock the data is read when the ack rises. On its own clock the node keeps
-            // what it saw with req, as hardware would, so a late ack after an instance reset
-            // acknowledges the old message.
-            message = own_clock ? taken_data : out_data;
-            if (!own_clock) begin
-              taken_rise = out_rise;
-              taken_open = out_rise_open;
-              taken_incarnation = out_rise_incarnation;
+        ack_incarnation = taken_incarnation;
+        ack_lateness = ring_cycle - req_seen_at;
+        out_ack <= 1'b1;
+        take_state <= TAKE_ACKED;
+        link_check_offer(message, taken_incarnation);
+        if (link_take(message)) begin
+          message = link_strip(message);
+          last_from_instance = message;
+          check_fields(message, "ring_out");
+          if (message.origin == node_id) begin
+            sent_by_instance[message.kind]++;
+            instance_own(message, taken_incarnation, taken_rise);
+            receive(0, make_item(message, taken_incarnation));
+          end else begin
+            forwarded_by_instance[message.kind]++;
+            if (offer_state == OFFER_REQ && !offer_delivered && in_ack &&
+                offered.message == message) begin
+              delivered(offered, offered_at, ack_rise);
+              offer_delivered = 1'b1;
             end
-            out_ack <= 1'b1;
-            take_state <= TAKE_ACKED;
-            link_check_offer(message, taken_incarnation);
-            if (link_take(message)) begin
-              message = link_strip(message);
-              last_from_instance = message;
-              check_fields(message, "ring_out");
-              if (message.origin == node_id) begin
-                sent_by_instance[message.kind]++;
-                instance_own(message, taken_incarnation, taken_rise);
-                receive(0, make_item(message, taken_incarnation));
-              end else begin
-                forwarded_by_instance[message.kind]++;
-                if (offer_state == OFFER_REQ && !offer_delivered && in_ack &&
-                    offered.message == message) begin
-                  delivered(offered, offered_at, ack_rise);
-                  offer_delivered = 1'b1;
-                end
-                instance_forward(message, taken_open);
-                receive(0, make_item(message));
-              end
-            end
+            instance_forward(message, taken_open);
+            receive(0, make_item(message));
           end
         end
-        default: begin
-          if (!req_seen) begin
-            out_ack <= 1'b0;
-            take_state <= TAKE_IDLE;
-          end
+      end
+    end
+  end
+
+  // Link rule: late ack. An ack that answers a handshake cut short by the instance's reset must
+  // have reached the instance's synchronizer two cycles before its settle time ends, or the
+  // instance can take it for the ack of its first new handshake. A neighbour that breaks this is
+  // outside the RING_SETTLE rule for its clock ratio and reaction time.
+  longint instance_up = 0;
+  bit ack_before_settle = 1'b0;
+
+  always @(posedge clk) begin
+    if (!instance_rst_n) begin
+      instance_up = 0;
+    end else begin
+      instance_up++;
+      if (instance_up == longint'(INSTANCE_SETTLE) - 1) ack_before_settle = out_ack;
+      if (instance_up >= longint'(INSTANCE_SETTLE) && out_ack && !ack_before_settle &&
+          ack_incarnation != incarnation) begin
+        string report;
+        report = $sformatf(
+            "neighbour outside the RING_SETTLE rule of the link: ack of a handshake cut short by the instance's reset rose %0d of its cycles after its synchronized req fell and reached the instance %0d cycles after reset, past its RING_SETTLE of %0d",
+            ack_lateness,
+            instance_up - 1,
+            INSTANCE_SETTLE
+        );
+        ack_before_settle = 1'b1;
+        if (expect_settle_breach) begin
+          settle_breaches++;
+          $display("INFO %0d ring: %s", cycle, report);
+        end else begin
+          violation(report);
         end
-      endcase
+      end
     end
   end
 

@@ -125,10 +125,12 @@ module tb_top;
   assign table_bus.awqos  = '0;
   assign table_bus.awuser = '0;
 
-  // The slowest ring neighbour of the tests runs at a quarter of clk, so the
-  // settle rule asks for 3 * 4 + 4 cycles
+  // The slowest ring neighbour of the tests runs at a quarter of clk and answers as
+  // kt_inv_ring_rx does, so the settle rule asks for (3 + 0) * 4 + 4 cycles
+  localparam int RING_SETTLE = 16;
+
   kt_top #(
-      .RING_SETTLE(16)
+      .RING_SETTLE(RING_SETTLE)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -575,7 +577,8 @@ module tb_top;
   `include "tb_qchannel.svh"
 
 tb_ring_model #(
-      .INSTANCE_PERIOD(CLOCK_PERIOD)
+      .INSTANCE_PERIOD(CLOCK_PERIOD),
+      .INSTANCE_SETTLE(RING_SETTLE)
   ) ring (
       .clk(clk),
       .neighbour_clk(neighbour_clk),

@@ -456,18 +456,23 @@ task automatic power_ring_clock_reset(real ratio);
 endtask
 
 // The instance is reset for one cycle a few cycles after its req rises on ring_out, while the
-// first model node on a quarter-rate clock has seen req and raises ack three of its cycles after
-// it decides to take the message. Each trial moves the reset one cycle later, so that some late
-// ack arrives after the instance's settle time. The instance must not take such an ack for the
-// ack of its RESET, so its RESET must come back and a sync must complete after each trial.
+// first model node has seen req and raises ack three of its cycles after it commits to the take,
+// whether or not req is still high. Each trial moves the reset one cycle later, so that the late
+// ack falls at every point of the instance's settle time. At half the instance's frequency that
+// neighbour is inside the RING_SETTLE rule of the testbench, so the instance must never take a
+// late ack for the ack of its null or RESET, and its RESET must come back and a sync complete
+// after each trial. At a quarter it is outside the rule, and the ring model must report the
+// first late ack that the instance could take, which ends the test.
 localparam int LATE_ACK_OFFSETS = 24;
 
-task automatic test_ring_clock_late_ack();
-  set_neighbour_clock(0.25);
+task automatic ring_clock_late_ack(real ratio, bit outside);
+  set_neighbour_clock(ratio);
   ring_start();
   setup_world(1'b0, CTRL_ENABLE);
+  ring.late_commit = 1'b1;
   ring.take_delay_min = 3;
   ring.take_delay_max = 3;
+  ring.expect_settle_breach = outside;
   for (int offset = 0; offset < LATE_ACK_OFFSETS; offset++) begin
     bit seen;
     write_command(1'b0, kt_ref_sync_pkg::OP_INV_VMID, '0, '0, fresh_vmid());
@@ -479,6 +484,10 @@ task automatic test_ring_clock_late_ack();
     repeat (offset) @(posedge clk);
     $display("INFO %0d instance reset %0d cycles after ring_out req rose", cycle, offset);
     tb_reset_keep_model(1);
+    if (outside) begin
+      repeat (40) @(posedge clk);
+      if (ring.settle_breaches != 0) break;
+    end
     setup_world(1'b0, CTRL_ENABLE);
     wait_unfenced();
     if (ring.instance_fenced) break;
@@ -486,6 +495,18 @@ task automatic test_ring_clock_late_ack();
     expect_sync_done(1'b0, 20000);
     wait_ring_idle();
   end
+  if (outside && ring.settle_breaches == 0) begin
+    fail($sformatf("no late ack was reported in %0d trials at ratio %0.2f", LATE_ACK_OFFSETS, ratio
+         ));
+  end
+endtask
+
+task automatic test_ring_clock_late_ack();
+  ring_clock_late_ack(0.5, 1'b0);
+endtask
+
+task automatic test_ring_clock_late_ack_outside();
+  ring_clock_late_ack(0.25, 1'b1);
 endtask
 
 task automatic test_ring_clock_quarter();
@@ -1097,5 +1118,6 @@ endtask
 `KT_TEST(gated_test_enable)
 `KT_TEST(ring_clock_quarter)
 `KT_TEST(ring_clock_late_ack)
+`KT_TEST(ring_clock_late_ack_outside)
 `KT_TEST(ring_clock_triple)
 `KT_TEST(qch_stop_ring_traffic)
