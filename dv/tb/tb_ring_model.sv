@@ -558,7 +558,17 @@ module tb_ring_model #(
   always @(posedge clk) begin
     // Instance reset
     if (!instance_rst_n && !rst_seen) begin
-      foreach (fenced_sends[i]) fence_violation(fenced_sends[i].message);
+      // The instance may have taken its own RESET on ring_in with an ack that we never saw.
+      // What it sent after that offer was not fenced.
+      foreach (fenced_sends[i]) begin
+        if (!(offer_state == OFFER_REQ && !offering_null && !offer_delivered && in_ack &&
+              ack_rise >= offered_at && offered.message.origin == node_id &&
+              offered.message.kind == KIND_RESET && offered.incarnation == incarnation &&
+              reset_sent && ack_rise > reset_left + 3 && fenced_sends[i].offered > offered_at + 1))
+        begin
+          fence_violation(fenced_sends[i].message);
+        end
+      end
       fenced_sends.delete();
       rst_seen = 1'b1;
       incarnation++;
@@ -633,6 +643,7 @@ module tb_ring_model #(
   longint req_dropped = -100;
   item_t offered;
   bit offer_delivered = 1'b0;
+
 
   typedef enum {
     TAKE_IDLE,
@@ -737,10 +748,13 @@ module tb_ring_model #(
             taken_incarnation = out_rise_incarnation;
           end
         end else begin
+          // A take at an edge where the instance is already in reset is one of a message loaded
+          // before that reset, as a take after it is. The reset is recorded at this same edge,
+          // so the incarnation is marked old here.
           message = out_data_q;
           taken_rise = out_rise;
           taken_open = out_rise_open;
-          taken_incarnation = out_rise_incarnation;
+          taken_incarnation = instance_rst_n ? out_rise_incarnation : -1;
         end
         ack_incarnation = taken_incarnation;
         ack_lateness = ring_cycle - req_seen_at;
