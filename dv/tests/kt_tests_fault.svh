@@ -614,13 +614,15 @@ task automatic test_fault_cons_race();
                  world_name(world[0]), seen, outcome, written ? $sformatf
                  (", address %0d cycles after it", aw_offset) : "");
 
-        // Room from the cycle after the FQ_CONS write. The record is due in the reference cycle,
-        // so a write taken at least one cycle before that must let it through, and a write taken
-        // after it must find it dropped. A write taken in that very cycle may go either way.
-        expected_written = seen < turn;
+        // Room from the cycle after the FQ_CONS write. The full check is made in the record's
+        // turn, which precedes its write address, so a write taken at least two cycles before the
+        // reference cycle must let it through and a write taken in it or later must find it
+        // dropped. A write taken one cycle before may go either way, because the ports do not show
+        // how far the turn lies ahead of the address.
+        expected_written = seen < turn - 1;
         if (expected_written) expected = "written";
         else expected = "dropped with OVERFLOW";
-        if (written == overflow || (seen != turn && written != expected_written)) begin
+        if (written == overflow || (seen != turn - 1 && written != expected_written)) begin
           failing.push_back(seen);
         end
         directed_check(written != overflow, $sformatf(
@@ -631,7 +633,7 @@ task automatic test_fault_cons_race();
                        seen,
                        outcome
                        ));
-        if (seen != turn) begin
+        if (seen != turn - 1) begin
           directed_check(written == expected_written, $sformatf(
                          "fault_cons_race: %s FQ_CONS write %0d cycles after the handshake, %0d before the record is due: record %s, expected %s",
                          world_name(
