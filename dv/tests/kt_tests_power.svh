@@ -255,11 +255,13 @@ task automatic test_reset_instance_all();
   wait_ring_idle();
   check_changes_covered();
   // The message found offered after reset is forwarded once if the instance had not taken it
-  // before the reset, and dropped as a repeat if it had. The phase bit belongs to the link.
+  // before the reset, and dropped as a repeat if it had. The phase bit belongs to the link, and
+  // the instance may set its turn bit.
   forwards = 0;
   foreach (power_ring_out_sent[i]) begin
-    if (first_message[3:2] != node_id && power_ring_out_sent[i][kt_pkg::RING_DATA_WIDTH-2:0] ==
-        first_message[kt_pkg::RING_DATA_WIDTH-2:0]) begin
+    if (first_message[3:2] != node_id &&
+        power_ring_out_sent[i][kt_pkg::RING_DATA_WIDTH-kt_pkg::RING_NODES-2:0] ==
+        first_message[kt_pkg::RING_DATA_WIDTH-kt_pkg::RING_NODES-2:0]) begin
       forwards++;
     end
   end

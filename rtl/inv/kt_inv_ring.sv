@@ -1,8 +1,8 @@
 // Shootdown ring node of kt_inv. Arrivals are acted on in arrival order and
-// forwarded through a two-slot buffer, while the node's own messages return
-// into an origin table that frees INVs, completes syncs and sends everything
-// unreturned again when another node has been reset. A local message enters
-// only into an empty buffer, so one slot is always left for ring traffic.
+// forwarded through a two-slot buffer, and own messages return into an origin
+// table that frees INVs, completes syncs and resends after a neighbour reset.
+// A local message enters only an empty buffer, and a node that has waited too
+// long marks what it forwards so that the others hold their new messages.
 module kt_inv_ring
   import kt_pkg::*;
 #(
@@ -125,8 +125,14 @@ module kt_inv_ring
   logic resend_valid;
   logic local_first;
 
+  // A new command or flush message waits while the node yields and is not
+  // hungry. hold_new_q is a flop, so turns add one input to the decision.
+  logic command_waiting;
+  logic hold_new_q;
+
+  assign command_waiting = send_valid_q && !fence_q && !table_full;
   assign local_first = both_free &&
-      (reset_send_q || resend_valid || (send_valid_q && !fence_q && !table_full));
+      (reset_send_q || resend_valid || (command_waiting && !hold_new_q));
 
   // Arrivals. An own message never enters the buffer, so it needs no slot.
   logic handover;
@@ -164,7 +170,8 @@ module kt_inv_ring
   assign local_free = both_free && !arrival_take;
   assign send_reset = local_free && reset_send_q && settled;
   assign send_again = local_free && !reset_send_q && resend_valid;
-  assign ring.send_ready = local_free && !reset_send_q && !resend_valid && !fence_q && !table_full;
+  assign ring.send_ready = local_free && !reset_send_q && !resend_valid && !fence_q &&
+      !table_full && !hold_new_q;
   assign send_new = ring.send_valid && ring.send_ready;
 
   // Drains started, one for each SYNC handed over or sent
@@ -258,6 +265,64 @@ module kt_inv_ring
     end
   end
 
+  // Turns. While a command waits, the node counts the messages it takes into
+  // its buffer. Once it has counted TURN_WAIT and yields to nobody it is
+  // hungry and sets its own turn bit in every message it forwards. A taken
+  // message with another node's bit makes us yield to that node until a
+  // message of that origin or any RESET passes. A RESET clears the yields
+  // before its own bits are applied.
+  localparam int TURN_WAIT = 4;
+  localparam int WAIT_WIDTH = $clog2(TURN_WAIT + 1);
+
+  logic [RING_NODES-1:0] own_bit;
+  logic local_enter;
+  logic [RING_NODES-1:0] yield_q;
+  logic [RING_NODES-1:0] yield_next;
+  logic [WAIT_WIDTH-1:0] wait_count_q;
+  logic [WAIT_WIDTH-1:0] wait_count_next;
+  logic hungry_q;
+  logic hungry_next;
+
+  assign own_bit = RING_NODES'(1) << node_id;
+  assign local_enter = send_reset || send_again || send_new;
+
+  always_comb begin
+    yield_next = yield_q;
+    if (arrival_take) begin
+      if (arrival.msg_type == RING_RESET) begin
+        yield_next = '0;
+      end else begin
+        yield_next[arrival.origin] = 1'b0;
+      end
+      yield_next = yield_next | (arrival.turn & ~own_bit);
+    end
+
+    wait_count_next = wait_count_q;
+    if (local_enter) begin
+      wait_count_next = '0;
+    end else if (arrival_take && !arrival_own && command_waiting &&
+                 wait_count_q != WAIT_WIDTH'(TURN_WAIT)) begin
+      wait_count_next = wait_count_q + 1'b1;
+    end
+
+    hungry_next = !local_enter && (hungry_q ||
+        (command_waiting && wait_count_next == WAIT_WIDTH'(TURN_WAIT) && yield_next == '0));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      yield_q <= '0;
+      wait_count_q <= '0;
+      hungry_q <= 1'b0;
+      hold_new_q <= 1'b0;
+    end else begin
+      yield_q <= yield_next;
+      wait_count_q <= wait_count_next;
+      hungry_q <= hungry_next;
+      hold_new_q <= yield_next != '0 && !hungry_next;
+    end
+  end
+
   // Forwarding buffer
   logic  push;
   slot_t push_slot;
@@ -272,6 +337,7 @@ module kt_inv_ring
     push_slot = '{msg: arrival, hold: 1'b0, ticket: ticket};
     if (arrival_take) begin
       push_slot.hold = arrival_command && arrival_sync;
+      if (hungry_q) push_slot.msg.turn = arrival.turn | own_bit;
     end else if (send_reset) begin
       push_slot.msg = make_message(RING_RESET, node_id, generation_q, '0);
     end else if (send_again) begin

@@ -285,7 +285,10 @@ package kt_pkg;
     RING_RESET = 2'd3
   } ring_type_e;
 
+  localparam int RING_NODES = 2 ** NODE_WIDTH;
+
   typedef struct packed {
+    logic [RING_NODES-1:0] turn;
     logic phase;
     logic [VPN_WIDTH-1:0] vpn;
     logic [VMID_WIDTH-1:0] vmid;

@@ -31,5 +31,8 @@ bind kt_inv_ring kt_inv_ring_sva #(
     .take_valid(ring.take_valid),
     .take_ready(ring.take_ready),
     .send_valid(ring.send_valid),
-    .send_ready(ring.send_ready)
+    .send_ready(ring.send_ready),
+    .yield_to(yield_q),
+    .hungry(hungry_q),
+    .push_turn(push_slot.msg.turn)
 );

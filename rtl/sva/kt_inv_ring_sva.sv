@@ -33,7 +33,10 @@ module kt_inv_ring_sva
     input logic take_valid,
     input logic take_ready,
     input logic send_valid,
-    input logic send_ready
+    input logic send_ready,
+    input logic [RING_NODES-1:0] yield_to,
+    input logic hungry,
+    input logic [RING_NODES-1:0] push_turn
 );
   localparam int SLOTS = 2;
   localparam int ENTRIES = 4;
@@ -165,6 +168,40 @@ module kt_inv_ring_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     !(take_valid && take_ready && send_valid && send_ready))
   else $error("arrival handed over and local message taken in one cycle");
+
+  // kt_inv drops its offer only for the cycle of a flush broadcast, and the
+  // flush message takes the place of the commands it retired
+  assert property (@(posedge clk) disable iff (!rst_n) send_valid && !send_ready |-> ##[1:2] send_valid)
+  else $error("offer to the ring withdrawn without a replacement");
+
+  // Turns
+  logic send_fire;
+  logic [RING_NODES-1:0] own_bit;
+
+  assign send_fire = send_valid && send_ready;
+  assign own_bit   = RING_NODES'(1) << node_id;
+
+  for (genvar j = 0; j < RING_NODES; j++) begin : g_yield
+    logic yield_end;
+
+    assign yield_end = arrival_take &&
+        (arrival.origin == NODE_WIDTH'(j) || arrival.msg_type == RING_RESET);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      arrival_take && arrival.turn[j] && node_id != NODE_WIDTH'(j) |=>
+        (!send_fire || hungry) until yield_end)
+    else $error("new command sent while yielding to node %0d", j);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push && arrival_take |-> push_turn == (arrival.turn | (hungry ? own_bit : '0)))
+  else $error("forwarded turn field is not the arrival's with the own bit of a hungry node");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_out_req && out_message.origin == node_id && out_message.msg_type != RING_NULL |->
+      out_message.turn == '0)
+  else $error("own message on ring_out with a turn bit set");
+
   // Cover points
   c_buffer_full :
   cover property (@(posedge clk) disable iff (!rst_n) buffer_count == 2'(SLOTS));
@@ -191,4 +228,11 @@ module kt_inv_ring_sva
 
   c_arrival_held :
   cover property (@(posedge clk) disable iff (!rst_n) take_valid && !take_ready);
+
+  c_hungry_marks :
+  cover property (@(posedge clk) disable iff (!rst_n) push && arrival_take && hungry);
+
+  c_command_yields :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    send_valid && !send_ready && yield_to != '0 && !hungry && buffer_count == '0);
 endmodule

@@ -13,6 +13,17 @@ module tb_ring;
   // slower than the node
   localparam int RING_SETTLE = 16;
 
+  // With +seed=N for N above 1, every random run takes other seeds
+  int unsigned seed_base = 0;
+
+  initial begin
+    int unsigned seed;
+    if ($value$plusargs("seed=%d", seed) && seed > 1) seed_base = 1000 * seed;
+  end
+
+  // Runs without resets check the wait of new commands against its bound
+  bit   turn_bounded = 1'b0;
+
   logic clk;
 
   initial begin
@@ -80,6 +91,42 @@ module tb_ring;
       if (node_rst_n[n] && u_node.arrival_take) link_take(UP, u_node.arrival);
     end
 
+    // Wait of each new command. It starts when the command has an offer, the
+    // node is not fenced and its origin table has room. A RESET taken or sent
+    // meanwhile puts the wait outside the bound.
+    bit   command_waits = 1'b0;
+    bit   reset_met = 1'b0;
+    int   forwarded = 0;
+    int   handshakes = 0;
+    logic out_req_q = 1'b0;
+
+    always @(posedge node_clk[n]) begin
+      if (!node_rst_n[n]) begin
+        command_waits = 1'b0;
+      end else begin
+        if (!command_waits && rings[n].send_valid && !u_node.fence_q && !u_node.table_full) begin
+          command_waits = 1'b1;
+          reset_met = 1'b0;
+          forwarded = 0;
+          handshakes = 0;
+        end
+        if (command_waits) begin
+          // A req that rises at this edge was loaded before this cycle's take
+          if (link_req[n] && !out_req_q) handshakes++;
+          if (u_node.arrival_take && !u_node.arrival_own) begin
+            forwarded++;
+            handshakes = 0;
+          end
+          if (u_node.take_reset || u_node.send_reset || u_node.send_again) reset_met = 1'b1;
+          if (rings[n].send_valid && rings[n].send_ready) begin
+            note_turn_wait(n, forwarded, handshakes, turn_bounded && !reset_met);
+            command_waits = 1'b0;
+          end
+        end
+      end
+      out_req_q <= node_rst_n[n] && link_req[n];
+    end
+
     // Coverage of the protocol corners, read from the node
     always @(posedge node_clk[n]) begin
       if (node_rst_n[n] && count_covers) begin
@@ -122,6 +169,12 @@ module tb_ring;
         if (u_node.u_table.full) cover_event("origin table full");
         if (u_node.arrival_valid && u_node.local_first)
           cover_event("arrival waits for a local message");
+        if (u_node.arrival_take && !u_node.arrival_own && u_node.hungry_q) begin
+          cover_event("hungry node marks a forwarded message");
+        end
+        if (rings[n].send_valid && u_node.both_free && u_node.hold_new_q) begin
+          cover_event("new command held by a yield");
+        end
       end
     end
   end
@@ -322,7 +375,8 @@ module tb_ring;
     clear(name);
     for (int n = 0; n < NODES; n++) offers[n].delete();
     count_link_takes = 0;
-    random_seed(seed);
+    random_seed(seed + seed_base);
+    turn_bounded = reset_gap == 0;
     set_behaviour(command_percent, apply_percent, drain_max, long_drain_percent);
     g_node[0].u_inv.clear_waits();
     g_node[1].u_inv.clear_waits();
@@ -379,11 +433,16 @@ module tb_ring;
         g_node[2].u_inv.offer_wait_max, g_node[3].u_inv.offer_wait_max,
         g_node[0].u_inv.buffer_wait_max, g_node[1].u_inv.buffer_wait_max,
         g_node[2].u_inv.buffer_wait_max, g_node[3].u_inv.buffer_wait_max);
+    $display(
+        "STATS %s: worst wait of %0d new commands %0d forwarded messages (bound %0d), then %0d ring_out handshakes (bound %0d); %0d forwarded messages with a RESET during the wait",
+        name, turn_waits, turn_wait_max, TURN_BOUND, turn_handshakes_max, TURN_HANDSHAKES,
+        turn_reset_wait_max);
+    if (turn_bounded && turn_waits == 0 && errors == 0) fail("no command wait measured");
     if (errors == 0 && count_completed == 0) fail("no sync completed");
     report();
   endtask
 
-  localparam string COVER_NAMES[18] = '{
+  localparam string COVER_NAMES[20] = '{
       "repeat dropped by the phase rule",
       "null taken",
       "message taken after its sender reset",
@@ -401,7 +460,9 @@ module tb_ring;
       "reset with ring_out acknowledged",
       "reset with ring_in ack high",
       "reset with ring_in req waiting",
-      "two drains end together"
+      "two drains end together",
+      "hungry node marks a forwarded message",
+      "new command held by a yield"
   };
 
   function automatic void check_covers();
@@ -437,10 +498,11 @@ module tb_ring;
   // phase for every handshake and sends no null.
   bit in_phase;
 
-  task automatic send_in(ring_msg_t msg);
+  // A repeat carries the phase of the last offer, and the node must drop it
+  task automatic send_in(ring_msg_t msg, bit again = 1'b0);
     int i;
     for (i = 0; i < WAIT_LIMIT && single_in_ack; i++) @(posedge clk);
-    in_phase  = !in_phase;
+    if (!again) in_phase = !in_phase;
     msg.phase = in_phase;
     single_in_data <= msg;
     single_in_req  <= 1'b1;
@@ -773,6 +835,132 @@ module tb_ring;
     report();
   endtask
 
+  // Turns
+
+  function automatic ring_msg_t foreign_message(int origin, int seq, logic [RING_NODES-1:0] turn);
+    ring_msg_t msg;
+    msg = '0;
+    msg.msg_type = RING_INV;
+    msg.origin = NODE_WIDTH'(origin);
+    msg.seq = RING_SEQ_WIDTH'(seq);
+    msg.op = CMD_INV_ASID;
+    msg.asid = ASID_WIDTH'(seq + 1);
+    msg.turn = turn;
+    return msg;
+  endfunction
+
+  task automatic expect_forward(int origin, logic [RING_NODES-1:0] turn, string what);
+    ring_msg_t msg;
+    wait_out(msg, what);
+    if (msg.msg_type != RING_INV || msg.origin != NODE_WIDTH'(origin) || msg.turn != turn) begin
+      fail($sformatf(
+           "expected %s with turn %b, got kind %0d origin %0d turn %b",
+           what,
+           turn,
+           msg.msg_type,
+           msg.origin,
+           msg.turn
+           ));
+    end
+  endtask
+
+  // One handshake on ring_out with the testbench as receiver
+  task automatic take_out(output ring_msg_t msg);
+    int i;
+    for (i = 0; i < WAIT_LIMIT && !single_out_req; i++) @(posedge clk);
+    msg = ring_msg_t'(single_out_data);
+    out_phase = msg.phase;
+    single_out_ack <= 1'b1;
+    for (i = 0; i < WAIT_LIMIT && single_out_req; i++) @(posedge clk);
+    single_out_ack <= 1'b0;
+    @(posedge clk);
+    if (i == WAIT_LIMIT) fail("watchdog: ring_out handshake stuck");
+  endtask
+
+  // A null with a turn bit sets no yield. A message with the bit of node 2
+  // holds the next command until a message of node 2 passes. An offer with
+  // the last phase, dropped as a repeat, and a message of node 3 end nothing.
+  task automatic case_turn_yield();
+    ring_msg_t own;
+    ring_msg_t null_message;
+    start_single("ring_turn_yield");
+
+    null_message = '0;
+    null_message.msg_type = RING_NULL;
+    null_message.turn = 4'b0100;
+    send_in(null_message);
+    write(0, CMD_INV_ASID);
+    wait_out(own, "own INV after a null with a turn bit");
+    expect_message(own, RING_INV, 0, "first own INV");
+    send_in(own);
+
+    send_in(foreign_message(1, 0, 4'b0100));
+    expect_forward(1, 4'b0100, "INV of node 1 with the bit of node 2");
+    write(0, CMD_INV_VMID);
+    quiet(80, "yielding to node 2");
+    send_in(foreign_message(2, 1, '0), 1'b1);
+    quiet(60, "yielding after a repeat of node 2");
+    send_in(foreign_message(3, 2, '0));
+    expect_forward(3, '0, "INV of node 3");
+    quiet(60, "yielding after a message of node 3");
+    send_in(foreign_message(2, 3, '0));
+    expect_forward(2, '0, "INV of node 2");
+    wait_out(own, "own INV after the yield ended");
+    expect_message(own, RING_INV, 1, "second own INV");
+    if (own.turn != '0) fail("own INV carries a turn bit");
+    send_in(own);
+    cycles(10);
+    if (!single_ring.idle) fail("node not idle at the end");
+    report();
+  endtask
+
+  // With ring_out slow and arrivals waiting, a command counts the arrivals
+  // the node takes. The node is hungry after four and marks the fifth and
+  // later ones with its own bit (node 0), until its command enters.
+  task automatic case_turn_hunger();
+    ring_msg_t msg;
+    ring_msg_t own;
+    logic [RING_NODES-1:0] turn;
+    start_single("ring_turn_hunger");
+    out_auto = 1'b0;
+
+    // The link register and both slots fill before the command is offered
+    for (int i = 0; i < 3; i++) send_in(foreign_message(1, i, '0));
+    write(0, CMD_INV_VMID);
+    cycles(10);
+
+    for (int i = 3; i < 9; i++) begin
+      take_out(msg);
+      if (msg.origin != 2'd1 || msg.seq != 8'(i - 3) || msg.turn != '0) begin
+        fail($sformatf(
+             "forwarded message %0d is origin %0d number %0d turn %b",
+             i - 3,
+             msg.origin,
+             msg.seq,
+             msg.turn
+             ));
+      end
+      send_in(foreign_message(1, i, '0));
+    end
+
+    out_auto = 1'b1;
+    for (int i = 6; i < 9; i++) begin
+      turn = i < 7 ? 4'b0000 : 4'b0001;
+      expect_forward(1, turn, $sformatf("forwarded INV %0d", i));
+    end
+    wait_out(own, "own INV after the hungry node's buffer drained");
+    expect_message(own, RING_INV, 0, "own INV");
+    if (own.turn != '0) fail("own INV carries a turn bit");
+
+    // The entry ended the hunger
+    send_in(foreign_message(1, 9, '0));
+    expect_forward(1, '0, "INV forwarded after the command entered");
+    send_in(own);
+    cycles(10);
+    if (!single_ring.idle) fail("node not idle at the end");
+    report();
+  endtask
+
   initial begin
     node_rst_n = '0;
     single_rst_n = 1'b0;
@@ -804,6 +992,12 @@ module tb_ring;
     random_run("ring_clocks_seed9", 9, 40000, 500, 30, 70, 30);
     set_clocks(BASE_PERIOD, BASE_PERIOD, BASE_PERIOD, BASE_PERIOD);
 
+    // Saturating traffic: every node always has a command waiting
+    random_run("ring_saturated_seed10", 10, 20000, 0, 100, 100, 4, 0);
+    set_clocks(10, 30, 40, 14);
+    random_run("ring_saturated_clocks_seed11", 11, 30000, 0, 100, 100, 4, 0);
+    set_clocks(BASE_PERIOD, BASE_PERIOD, BASE_PERIOD, BASE_PERIOD);
+
     count_covers = 1'b0;
     check_covers();
 
@@ -816,6 +1010,8 @@ module tb_ring;
     case_receiver_reset();
     case_old_reset_returns();
     case_completion_meets_return();
+    case_turn_yield();
+    case_turn_hunger();
     $finish;
   end
 endmodule

@@ -159,7 +159,9 @@ module tb_ring_inv
     end
   endfunction
 
-  // Flush slots first, then the queue heads, taking turns between banks
+  // Flush slots first, then the queue heads, taking turns between banks. Like
+  // kt_inv, the model keeps an offer up until the node takes it, because a
+  // yield of the other nodes ends only when our message passes them.
   function automatic void choose_offer(bit apply);
     send_valid_q <= 1'b0;
     for (int i = 0; i < NUM_WORLDS; i++) begin
@@ -194,6 +196,7 @@ module tb_ring_inv
 
   always @(posedge clk) begin
     bit apply;
+    bit offered;
     int drain;
     ring_msg_t msg;
     write_t write;
@@ -213,6 +216,7 @@ module tb_ring_inv
       in_reset = 1'b0;
 
       // Events of the cycle that ends at this edge
+      offered  = ring.send_valid && !ring.send_ready;
       if (ring.send_valid && !ring.send_ready) begin
         offer_wait++;
         if (offer_wait > offer_wait_max) offer_wait_max = offer_wait;
@@ -271,7 +275,7 @@ module tb_ring_inv
       end
       apply = random_percent(behaviour[node].apply_percent);
       apply_q <= apply;
-      choose_offer(apply);
+      choose_offer(apply || offered);
     end
   end
 endmodule

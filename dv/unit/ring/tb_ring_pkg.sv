@@ -102,6 +102,40 @@ package tb_ring_pkg;
   ring_msg_t out_log[NODES][$];
   int log_position[NODES][NODES];
 
+  // Waits of new commands, in messages the node took into its buffer from the
+  // first cycle in which the command could enter but for the free slots, and
+  // in ring_out handshakes after the last of them. The bound is the one of
+  // the ring protocol for a ring without resets.
+  localparam int TURN_BOUND = 34;
+  localparam int TURN_HANDSHAKES = 2;
+
+  int turn_wait_max;
+  int turn_handshakes_max;
+  int turn_waits;
+  int turn_reset_wait_max;
+
+  function automatic void note_turn_wait(int node, int forwarded, int handshakes, bit bounded);
+    if (!bounded) begin
+      if (forwarded > turn_reset_wait_max) turn_reset_wait_max = forwarded;
+      return;
+    end
+    turn_waits++;
+    if (forwarded > turn_wait_max) turn_wait_max = forwarded;
+    if (handshakes > turn_handshakes_max) turn_handshakes_max = handshakes;
+    if (forwarded > TURN_BOUND) begin
+      fail($sformatf(
+           "node %0d command waited %0d forwarded messages, bound %0d", node, forwarded, TURN_BOUND
+           ));
+    end
+    if (handshakes > TURN_HANDSHAKES) begin
+      fail($sformatf(
+           "node %0d command waited %0d ring_out handshakes after its last forwarded message",
+           node,
+           handshakes
+           ));
+    end
+  endfunction
+
   // Events that the random runs must reach, counted over all runs
   int covers[string];
 
@@ -147,6 +181,10 @@ package tb_ring_pkg;
     count_duplicates = 0;
     count_resets = 0;
     count_ring_resets = 0;
+    turn_wait_max = 0;
+    turn_handshakes_max = 0;
+    turn_waits = 0;
+    turn_reset_wait_max = 0;
   endfunction
 
   function automatic int start_drain(int node);
@@ -216,10 +254,12 @@ package tb_ring_pkg;
     if (int'(msg.origin) == node) out_log[node].push_back(msg);
   endfunction
 
-  // The phase belongs to the link, not to the message
+  // The phase belongs to the link, and the turn bits are set on the way
   function automatic bit same_message(ring_msg_t a, ring_msg_t b);
     a.phase = 1'b0;
     b.phase = 1'b0;
+    a.turn  = '0;
+    b.turn  = '0;
     return a == b;
   endfunction
 
