@@ -559,6 +559,10 @@ module tb_ring;
     reset_single(3);
     wait_out(reset_message, "RESET after reset");
     expect_message(reset_message, RING_RESET, 0, "RESET");
+
+    // The node's last phase is not reset and may match our next offer after
+    // power-on, so a null lines it up first, as a sender does after reset
+    send_in('0);
     send_in(reset_message);
     cycles(10);
     if (!single_ring.idle) fail("node not idle after its RESET returned");
