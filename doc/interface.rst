@@ -158,7 +158,7 @@ clk                  in     1
 rst_n                in     1     Synchronous, active low
 ==================  =====  =====  ===========================================
 
-``RD`` is the ring message width, 85 bits, laid out in *Shootdown ring and
+``RD`` is the ring message width, 89 bits, laid out in *Shootdown ring and
 sync protocol*.
 
 =======  ===============  ====================================================
@@ -174,6 +174,7 @@ Bits     Field            Value
 54:41    VMID
 83:55    Page number      ``CMD_ADDR``
 84       Phase            Toggled by the link's sender for every handshake
+88:85    Turn             Bit n set by node n while it is hungry
 =======  ===============  ====================================================
 
 Parameter

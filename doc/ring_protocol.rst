@@ -29,7 +29,7 @@ RESET    Generation                                 The origin has just left res
 NULL     None                                       Link handshake only, never forwarded
 =======  =========================================  ==========================================
 
-A message is ``RD`` = 85 bits wide. An INV carries the fields of the command
+A message is ``RD`` = 89 bits wide. An INV carries the fields of the command
 registers, and fields that a kind or opcode does not use are zero. A null is
 zero in every field except its phase.
 
@@ -46,6 +46,7 @@ Bits     Field            Value
 54:41    VMID
 83:55    Page number      ``CMD_ADDR``, a virtual or guest page
 84       Phase            Set by the sender of each link, see `Links`_
+88:85    Turn             Bit n set by node n while it is hungry, see `Turns`_
 =======  ===============  ====================================================
 
 Each node has an 8-bit sequence counter, which is reset with the node. A new
@@ -155,33 +156,53 @@ Under saturating traffic a node's buffer may never be empty, so its own
 messages never enter. We do not relax the buffer rule for this, because a
 node that refused arrivals or injected into its last slot would use up the one
 free place that the argument above relies on. Instead a node that has waited
-long enough asks the other nodes to stop sending new messages. The turn rules
-below are checked by the turn model, but the RTL does not have them yet, so a
-node's wait under saturating traffic is still unbounded in this release. They
-add a 4-bit turn field to the message, above the phase.
+long enough asks the other nodes to stop sending new messages. Each message
+carries a turn field for this, with one bit per node.
 
-* A local message is eligible when it meets every entry condition except the
-  two free slots (for a command, an offer from kt_inv, no fence and a free
-  table entry). While one is eligible, the node counts the messages it
-  forwards, up to ``TURN_WAIT`` = 4. The count is cleared only when a local
-  message enters.
+* A new command or flush message is eligible when it meets every entry
+  condition except the two free slots (an offer from kt_inv, no fence and a
+  free table entry). While one is eligible, the node counts the messages it
+  takes into its buffer, up to ``TURN_WAIT`` = 4. The count is cleared only
+  when a local message enters.
 * Once the count has reached ``TURN_WAIT`` and the node yields to nobody, it
-  is hungry. A hungry node sets its own bit in the 4-bit turn field of every
-  message that it forwards.
+  is hungry. A hungry node sets its own bit in the turn field of every
+  message that it takes into its buffer, RESETs included. Every node passes
+  the other bits on unchanged, and its own messages leave with the field
+  zero.
 * A node that takes a message (forwarded or its own return) with bit j set,
   j not its own, yields to node j. Taking any message of origin j ends the
-  yield to j, and taking any RESET ends every yield. Nulls and repeats
-  dropped by the phase rule do neither.
+  yield to j, and taking any RESET ends every yield before the bits of that
+  RESET are applied. Nulls and repeats dropped by the phase rule do neither.
 * While a node yields to anyone and is not hungry, it sends no new command
   and no flush message. RESETs and messages sent again never wait, because
   resets bound them.
 * A hungry node ignores its yields. Its local message enters by the buffer
-  rule, which clears the count and the hungry state.
+  rule, and the entry of any local message clears the count and the hungry
+  state.
+
+Only a new command or flush message starts the count, because a RESET or a
+message to send again can disappear before it enters. The second RESET of a
+fenced node is dropped when its first RESET returns, and a message waiting to
+be sent again is dropped when its old copy returns. A node that had become
+hungry for it would have nothing left to send, and the nodes that yield to it
+would hold their new messages until it sends something else. A node whose
+only waiting message is a RESET or a message to send again therefore gets no
+turn, and its wait has no bound under saturating traffic.
 
 A yield ends only when a message of the hungry node passes, so kt_inv must
-never withdraw an offer to the ring without a replacement. A flush that
-retires queued INVs offers itself in their place, and the ring checker is to
-assert that an offer stays up until it is taken.
+never withdraw an offer to the ring without a replacement. It drops its offer
+only in the cycle in which it broadcasts a flush, and the flush message then
+takes the place of the INVs that the flush retired. The ring checker asserts
+that an offer that is not taken is up again within two cycles. A hungry node
+stays hungry through that cycle, because only an entry clears it.
+
+In kt_inv_ring the count, the hungry state and the yields are flops, updated
+at the end of the cycle from the message taken in it. The take and send
+decision reads one more flop, which is set while the node yields and is not
+hungry, so the turns put no logic of the cycle in front of that decision. A
+node takes at most one message a cycle and a local message never enters in a
+cycle with a take, so these updates happen in the same order as the steps of
+the turn model, in which a take and its updates are one step.
 
 The rules only hold local messages back. They never refuse an arrival or
 inject outside the buffer rule, so the place argument above still holds.
@@ -204,6 +225,17 @@ eligible first waits out the node it yields to, which takes the same number
 again. From eligibility that gives ``TURN_WAIT`` + 2(L + 1)(N - 1) = 34. The
 step for a node that yields to several nodes at once was argued for one yield
 at a time only.
+
+Forwarded messages are counted as the node takes them into its buffer. The
+ring unit testbench checks the bound in every run without resets, from the
+first cycle in which a new command is eligible, and fails on a wait of more
+than 34 messages or of more than two handshakes after the last of them. Two of
+its runs give every node a new command in every cycle, one of them with
+unequal node clocks. With ``make test TESTS=tb_ring`` the worst wait was 18
+messages and two handshakes. At the top level ``ring_local_progress`` checks
+the same bound in the messages that the instance takes between the
+``CMD_OP`` write and the rise of its req on ``ring_out``, and measured a worst
+wait of 9 messages (203 cycles) with ``make test TESTS=ring_local_progress``.
 
 Commands at the origin
 ----------------------
@@ -514,9 +546,10 @@ Cases for the RTL tests
 
 Each case comes from a counterexample or from the review of the link and turn
 rules. In cases 1 to 6 the ring model of the top-level testbench plays the
-other three instances, and case 7 runs in the ring unit testbench. Cases 1 to
-3 and 7 come from the ring model and cases 4 to 6 from the pipeline model. Cases 5 and 6 show why the rules on the
-set read and on stale pending pages are needed.
+other three instances, and cases 7 and 8 run in the ring unit testbench.
+Cases 1 to 3 and 7 come from the ring model, cases 4 to 6 from the pipeline
+model and case 8 from the review of the turn rules. Cases 5 and 6 show why
+the rules on the set read and on stale pending pages are needed.
 
 1. **Own INV returns after the origin's reset.** Stimulus: the DUT sends an INV
    (number 0) and is reset while ``ring_out`` req is high, and the ring model
@@ -577,3 +610,16 @@ set read and on stale pending pages are needed.
    variant without the generation fails on "a return retires only its own
    message" (an old INV 0 retires the new one), the shortest trace of the
    same fault.
+8. **Yield and hunger of one node.** Stimulus (``ring_turn_yield`` and
+   ``ring_turn_hunger`` of ``tb_ring``, node 0 with the testbench as its
+   neighbours): a null carrying the bit of node 2 arrives and software writes
+   an INV. Then a message of node 1 with the bit of node 2 arrives, software
+   writes a second INV, and an offer with the last phase, a message of node 3
+   and a message of node 2 follow. Expected: the first INV leaves at once, the
+   message of node 1 leaves with its turn field unchanged, and the second INV
+   leaves only behind the message of node 2, with its turn field zero. In the
+   second part the testbench acknowledges ``ring_out`` one message at a time
+   while arrivals wait, and software writes an INV once the link register and
+   both slots are full. Expected: the node takes four arrivals with the INV
+   eligible, sets bit 0 in the fifth and later ones, and sends the INV once
+   its buffer is empty. The next message it forwards has no bit set.

@@ -146,23 +146,38 @@ Test                       Stimulus and checks
                            after its INV rises on ring_out. Its RESET must
                            come back and a sync must complete after each
                            trial
-``ring_local_progress``    The last model node always has a message ready
-                           and every node forwards at once. The first node
-                           acknowledges at once in the first phase and 4 to
-                           8 of its cycles late in the second, so that the
-                           instance's buffer stays full. In each phase 12
-                           INVs and SYNCs written one at a time to the
-                           secure bank each wait from their ``CMD_OP`` write
-                           until their req rises on ring_out. The test
+``ring_local_progress``    The last model node has a message ready whenever
+                           it has fewer than four unreturned and does not
+                           yield, and every node forwards at once. The
+                           first node acknowledges at once in the first
+                           phase and 4 to 8 of its cycles late in the
+                           second, so that the instance's buffer stays
+                           full. In each phase 12 INVs and SYNCs written one
+                           at a time to the secure bank each wait from
+                           their ``CMD_OP`` write until their req rises on
+                           ring_out, counted in messages of other origins
+                           that the instance takes meanwhile. The test
                            prints the worst wait of each phase and fails
                            unless every wait is within
-                           ``+ring_progress_bound``, which it requires
+                           ``+ring_progress_bound`` messages, which it
+                           requires and ``dv/tests/tests.list`` sets to the
+                           bound of the ring protocol
 =========================  =================================================
 
 Every test in this table also runs the three invariants of the scoreboard
 and the ring model's checks: order of forwarded messages, sequence numbers,
 the fence after the instance's reset, the RESETs owed, and the return of
 every model message.
+
+The model nodes carry the turn field and obey it as an instance does. A node
+that takes a message with the bit of another node yields to it, and holds its
+new messages, the test's and the flood's, until a message of that node or a
+RESET passes. The model enters its messages without waiting for free slots,
+so a model node never becomes hungry and never sets a bit, and the instance's
+yields are exercised only in ``tb_ring``. The model checks that the instance
+passes the bits on, leaves its own messages with the field zero, and sets its
+own bit only after it has forwarded four messages since its last own
+message.
 
 The other Q-Channel tests keep ``clk`` running while the instance is
 stopped, which the Q-Channel allows. ``qch_wake_ring_ack`` and
@@ -204,7 +219,8 @@ testbench runs with its bound checkers (``rtl/sva``) on, from random initial
 state, and has a cycle watchdog.
 
 ``make test`` builds each testbench once and runs the unit testbenches and
-every line of ``dv/tests/tests.list`` in parallel. A test that fails for a
+every line of ``dv/tests/tests.list`` in parallel. A line gives the test and
+its seed, and may add plusargs for that run. A test that fails for a
 known design fault is listed in ``dv/tests/known_issues.list`` with its
 reason and is reported but not counted.
 

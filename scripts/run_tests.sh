@@ -105,10 +105,17 @@ if [[ $want_top == yes ]] && compgen -G "dv/tb/*.sv" > /dev/null; then
   else
     awk -v selected="$selected" -v out="$out" '
       /^[[:space:]]*(#|$)/ { next }
-      NF != 2 || $2 !~ /^[0-9]+$/ { print "unparsed " $0; next }
+      NF < 2 || $2 !~ /^[0-9]+$/ { print "unparsed " $0; next }
+      {
+        plusargs = ""
+        for (i = 3; i <= NF; i++) {
+          if ($i !~ /^\+[^ ]+$/) { print "unparsed " $0; next }
+          plusargs = plusargs " " $i
+        }
+      }
       selected == "  " || index(selected, " " $1 " ") || index(selected, " " $1 ":" $2 " ") ||
         index(selected, " " $1 "_gated ") {
-        print $1 ":" $2, $1, out "/top/built", out "/top/obj/Vtb_top", "+test=" $1, "+seed=" $2
+        print $1 ":" $2, $1, out "/top/built", out "/top/obj/Vtb_top", "+test=" $1, "+seed=" $2 plusargs
       }' "$list" >> "$plan"
   fi
 fi

@@ -25,6 +25,7 @@ module tb_ring_model #(
   localparam bit [1:0] KIND_RESET = 2'd3;
 
   typedef struct packed {
+    logic [3:0]  turn;
     logic        phase;
     logic [28:0] page;
     logic [13:0] vmid;
@@ -112,6 +113,15 @@ module tb_ring_model #(
   bit returned[int unsigned];
   int unsigned next_uid = 1;
 
+  // Turns. A model node enters its messages without waiting for free slots,
+  // so it never becomes hungry and never sets a turn bit. It passes the bits
+  // on, yields as an instance does, and holds its new messages while it
+  // yields.
+  localparam int TURN_WAIT = 4;
+  localparam int TABLE_ENTRIES = 4;
+  bit [3:0] yield_to[NODES] = '{default: 4'd0};
+  item_t waiting[NODES][$];
+
   // The instance as seen from its links
   int incarnation = 0;
   bit instance_fenced = 1'b1;
@@ -127,6 +137,10 @@ module tb_ring_model #(
   message_t stale_link_data;
   bit stale_link = 1'b0;
   bit rst_seen = 1'b0;
+
+  // Messages the instance forwarded since its last own message. It may set
+  // its turn bit only once it has forwarded TURN_WAIT of them.
+  int unsigned forwarded_since_own = 0;
 
   // Counts for tests
   int unsigned sent_by_instance[4] = '{default: 0};
@@ -233,6 +247,19 @@ module tb_ring_model #(
     if (fenced[node]) push(node, make_item(own_message(node, KIND_RESET)));
   endfunction
 
+  function automatic void note_turns(int node, message_t message);
+    if (message.kind == KIND_RESET) yield_to[node] = '0;
+    else yield_to[node][message.origin] = 1'b0;
+    yield_to[node] |= message.turn & ~(4'd1 << origin_of(node));
+  endfunction
+
+  // The turn bits change on the way, so messages are compared without them
+  function automatic bit same_fields(message_t a, message_t b);
+    a.turn = '0;
+    b.turn = '0;
+    return a == b;
+  endfunction
+
   function automatic void own_return(int node, item_t item);
     if (item.message.kind == KIND_RESET) begin
       if (generation_current(node, item.message)) fenced[node] = 1'b0;
@@ -243,7 +270,7 @@ module tb_ring_model #(
       if (own[node][i].message.seq == item.message.seq) begin
         if (own[node][i].message.kind != item.message.kind) begin
           violation($sformatf("%s came back with the number of another kind", show(item.message)));
-        end else if (own[node][i].message != item.message) begin
+        end else if (!same_fields(own[node][i].message, item.message)) begin
           violation($sformatf(
                     "%s came back changed from %s", show(item.message), show(own[node][i].message)
                     ));
@@ -259,6 +286,7 @@ module tb_ring_model #(
   function automatic void receive(int node, item_t item);
     if (trace)
       $display("TRACE %0d ring node %0d takes %s", cycle, origin_of(node), show(item.message));
+    note_turns(node, item.message);
     if (item.message.origin == origin_of(node)) begin
       own_return(node, item);
       return;
@@ -285,7 +313,14 @@ module tb_ring_model #(
     violation($sformatf("instance sent %s while fenced after its reset", show(message)));
   endfunction
 
+  function automatic message_t without_instance_turn(message_t message);
+    message.turn[node_id] = 1'b0;
+    return message;
+  endfunction
+
   function automatic void instance_own(message_t message, int sent_incarnation, longint rise);
+    forwarded_since_own = 0;
+    if (message.turn != '0) violation($sformatf("instance sent %s with turn bits", show(message)));
     if (message.kind == KIND_RESET) begin
       if (sent_incarnation != incarnation) return;
       check_instance_generation(message);
@@ -342,6 +377,17 @@ module tb_ring_model #(
   function automatic void instance_forward(message_t message, longint open_at_rise);
     int found;
     found = -1;
+    if (message.turn[node_id] && forwarded_since_own < TURN_WAIT) begin
+      violation($sformatf(
+                "instance set its turn bit on %s after forwarding only %0d messages",
+                show(
+                    message
+                ),
+                forwarded_since_own
+                ));
+    end
+    forwarded_since_own++;
+    message = without_instance_turn(message);
     foreach (expected_forward[i]) begin
       if (expected_forward[i].message == message) begin
         found = i;
@@ -349,7 +395,7 @@ module tb_ring_model #(
       end
       if (!expected_forward[i].droppable) break;
     end
-    if (stale_link && message == stale_link_data && found < 0) begin
+    if (stale_link && message == without_instance_turn(stale_link_data) && found < 0) begin
       stale_link = 1'b0;
       return;
     end
@@ -551,6 +597,7 @@ module tb_ring_model #(
       fenced_sends.delete();
       rst_seen = 1'b1;
       incarnation++;
+      forwarded_since_own = 0;
       instance_fenced = 1'b1;
       reset_sent = 1'b0;
       reset_left = -1;
@@ -587,7 +634,8 @@ module tb_ring_model #(
     end
 
     // With flood set the last node always has a message of its own ready for the instance
-    if (flood && !in_reset[NODES-1] && !fenced[NODES-1] && queue[NODES-1].size() < 2) begin
+    if (flood && !in_reset[NODES-1] && !fenced[NODES-1] && queue[NODES-1].size() < 2 &&
+        own[NODES-1].size() < TABLE_ENTRIES && yield_to[NODES-1] == '0) begin
       message_t message;
       item_t item;
       message = own_message(NODES - 1, KIND_INV);
@@ -597,6 +645,17 @@ module tb_ring_model #(
       item = make_item(message);
       own[NODES-1].push_back('{message: message, uid: item.uid});
       push(NODES - 1, item);
+    end
+
+    // New messages of the tests enter unless the node yields
+    for (int node = 0; node < NODES; node++) begin
+      while (waiting[node].size() != 0 && !in_reset[node] && !fenced[node] &&
+             yield_to[node] == '0) begin
+        item_t item;
+        item = waiting[node].pop_front();
+        own[node].push_back('{message: item.message, uid: item.uid});
+        push(node, item);
+      end
     end
 
     // Links between model nodes
@@ -718,7 +777,9 @@ module tb_ring_model #(
               end else begin
                 forwarded_by_instance[message.kind]++;
                 if (offer_state == OFFER_REQ && !offer_delivered && in_ack &&
-                    offered.message == message) begin
+                    offered.message == without_instance_turn(
+                        message
+                    )) begin
                   delivered(offered, offered_at, ack_rise);
                   offer_delivered = 1'b1;
                 end
@@ -856,8 +917,7 @@ module tb_ring_model #(
     message.vmid = vmid;
     message.sid = sid;
     item = make_item(message);
-    own[node].push_back('{message: message, uid: item.uid});
-    push(node, item);
+    waiting[node].push_back(item);
     uid = item.uid;
   endtask
 
@@ -865,8 +925,7 @@ module tb_ring_model #(
     item_t item;
     while (in_reset[node] || fenced[node]) @(posedge clk);
     item = make_item(own_message(node, KIND_SYNC));
-    own[node].push_back('{message: item.message, uid: item.uid});
-    push(node, item);
+    waiting[node].push_back(item);
     uid = item.uid;
   endtask
 
@@ -888,6 +947,8 @@ module tb_ring_model #(
     reset_end[node] = ring_cycle + longint'(cycles);
     queue[node].delete();
     own[node].delete();
+    waiting[node].delete();
+    yield_to[node] = '0;
     next_seq[node] = 8'd0;
 
     // The instance may still take the message under a request cut short, or have taken the one
@@ -909,8 +970,8 @@ module tb_ring_model #(
       waited++;
       idle = !in_req && !out_req && !out_ack && !in_ack;
       for (int node = 0; node < NODES; node++) begin
-        idle &= queue[node].size() == 0 && own[node].size() == 0 && !in_reset[node] &&
-            !fenced[node];
+        idle &= queue[node].size() == 0 && own[node].size() == 0 && waiting[node].size() == 0 &&
+            !in_reset[node] && !fenced[node];
       end
     end
   endtask
@@ -918,7 +979,7 @@ module tb_ring_model #(
   function automatic int unsigned pending_own();
     int unsigned count;
     count = 0;
-    for (int node = 0; node < NODES; node++) count += own[node].size();
+    for (int node = 0; node < NODES; node++) count += own[node].size() + waiting[node].size();
     return count;
   endfunction
 

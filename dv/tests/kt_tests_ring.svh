@@ -870,11 +870,32 @@ endtask
 
 // Local progress under a saturated ring
 
-// Own INVs and SYNCs of the instance at their first rise of ring_out req, as cycle and kind
+// Messages of other origins that the instance takes from ring_in, counted as its ack rises. An
+// offer with the phase of the last one is a repeat, which it acknowledges and drops.
+int unsigned ring_taken = 0;
+logic ring_taken_ack_last = 1'b0;
+logic ring_taken_phase = 1'b0;
+
+always @(posedge clk) begin
+  kt_pkg::ring_msg_t offer;
+  offer = kt_pkg::ring_msg_t'(ring_in_data);
+  if (rst_n && ring_in_ack && !ring_taken_ack_last) begin
+    if (offer.phase != ring_taken_phase && offer.msg_type != kt_pkg::RING_NULL &&
+        offer.origin != node_id) begin
+      ring_taken++;
+    end
+    ring_taken_phase <= offer.phase;
+  end
+  ring_taken_ack_last <= rst_n && ring_in_ack;
+end
+
+// Own INVs and SYNCs of the instance at their first rise of ring_out req, as cycle, kind and the
+// count of messages it had taken by then
 typedef struct {
-  longint   left;
-  bit [1:0] kind;
-  bit [7:0] seq;
+  longint      left;
+  bit [1:0]    kind;
+  bit [7:0]    seq;
+  int unsigned taken;
 } ring_departure_t;
 
 ring_departure_t ring_departures[$];
@@ -884,7 +905,7 @@ always @(posedge clk) begin
   if (rst_n && ring_out_req && !ring_departure_req_last && ring_out_data[3:2] == node_id &&
       ring_out_data[1:0] inside {2'd1, 2'd2}) begin
     ring_departures.push_back('{left: longint'(cycle), kind: ring_out_data[1:0],
-                              seq: ring_out_data[11:4]});
+                              seq: ring_out_data[11:4], taken: ring_taken});
   end
   ring_departure_req_last <= rst_n && ring_out_req;
 end
@@ -893,8 +914,9 @@ end
 // forwards at once. In the first phase the first node also acknowledges at once. In the second
 // it acknowledges 4 to 8 of its cycles late, as a busy neighbour would, so that arrivals come
 // faster than the instance can pass them on and its buffer stays full. Software writes INVs and
-// SYNCs to the secure bank one at a time, and each waits from the end of its CMD_OP write until
-// its req rises on ring_out. The bound comes from +ring_progress_bound, and the test fails
+// SYNCs to the secure bank one at a time. Each wait runs from the end of its CMD_OP write until
+// its req rises on ring_out and is counted in messages of other origins that the instance took
+// meanwhile. The bound, in those messages, comes from +ring_progress_bound, and the test fails
 // without it.
 localparam int RING_PROGRESS_COMMANDS = 12;
 localparam longint RING_PROGRESS_LIMIT = 40000;
@@ -903,25 +925,31 @@ localparam longint RING_PROGRESS_LIMIT = 40000;
 task automatic ring_progress_phase(string label, bit bound_given, int unsigned bound,
                                    output longint worst, output int unsigned late);
   longint total;
+  longint worst_cycles;
   int unsigned measured;
   worst = 0;
   late = 0;
   total = 0;
   measured = 0;
+  worst_cycles = 0;
   for (int index = 0; index < RING_PROGRESS_COMMANDS; index++) begin
     bit sync;
     longint written;
     longint waited;
+    int unsigned taken_before;
+    int unsigned forwarded;
     sync = index % 3 == 2;
     ring_departures.delete();
     if (sync) write_command(1'b0, kt_ref_sync_pkg::OP_SYNC);
     else write_command(1'b0, kt_ref_sync_pkg::OP_INV_VMID, '0, '0, fresh_vmid());
     written = longint'(cycle);
+    taken_before = ring_taken;
     while (ring_departures.size() == 0 && longint'(cycle) - written < RING_PROGRESS_LIMIT) begin
       @(posedge clk);
     end
     if (ring_departures.size() == 0) begin
       waited = RING_PROGRESS_LIMIT;
+      forwarded = ring_taken - taken_before;
       fail($sformatf(
            "%s: local %s written at cycle %0d did not leave within %0d cycles",
            label,
@@ -931,15 +959,17 @@ task automatic ring_progress_phase(string label, bit bound_given, int unsigned b
            ));
     end else begin
       waited = ring_departures[0].left - written;
+      forwarded = ring_departures[0].taken - taken_before;
       if (ring_departures[0].kind != (sync ? 2'd2 : 2'd1)) begin
         fail($sformatf(
              "%s: local command %0d left as kind %0d", label, index, ring_departures[0].kind));
       end
     end
-    $display("INFO %s: local %s %0d written at cycle %0d waited %0d cycles", label,
-             sync ? "SYNC" : "INV", index, written, waited);
-    if (bound_given && waited > longint'(bound)) late++;
-    if (waited > worst) worst = waited;
+    $display("INFO %s: local %s %0d written at cycle %0d waited %0d cycles and %0d messages",
+             label, sync ? "SYNC" : "INV", index, written, waited, forwarded);
+    if (bound_given && forwarded > bound) late++;
+    if (longint'(forwarded) > worst) worst = longint'(forwarded);
+    if (waited > worst_cycles) worst_cycles = waited;
     total += waited;
     measured++;
 
@@ -947,8 +977,9 @@ task automatic ring_progress_phase(string label, bit bound_given, int unsigned b
     if (ring_departures.size() == 0) break;
     repeat ($urandom_range(200, 20)) @(posedge clk);
   end
-  $display("MEASURE ring_local_progress_%s_worst_wait %0d cycles bound %s", label, worst,
+  $display("MEASURE ring_local_progress_%s_worst_wait %0d messages bound %s", label, worst,
            bound_given ? $sformatf("%0d", bound) : "not given");
+  $display("INFO %s: worst wait %0d cycles", label, worst_cycles);
   $display("INFO %s: mean wait %0d cycles over %0d local messages", label,
            total / longint'(measured), measured);
 endtask
@@ -977,7 +1008,8 @@ task automatic test_ring_local_progress();
 
   if (!bound_given) fail("no +ring_progress_bound given, so the measured waits are unchecked");
   else if (late[0] + late[1] != 0)
-    fail($sformatf("%0d local messages waited longer than %0d cycles", late[0] + late[1], bound));
+    fail($sformatf("%0d local messages waited for more than %0d messages", late[0] + late[1], bound
+         ));
 
   // The ring drains, every message comes back and every sync completes
   ring.flood = 1'b0;
