@@ -612,8 +612,8 @@ the rules on the set read and on stale pending pages are needed.
    same fault.
 8. **Yield and hunger of one node.** Stimulus (``ring_turn_yield`` and
    ``ring_turn_hunger`` of ``tb_ring``, node 0 with the testbench as its
-   neighbours): a null carrying the bit of node 2 arrives and software writes
-   an INV. Then a message of node 1 with the bit of node 2 arrives, software
+   neighbours): a null carrying the bit of node 2, as a data register may
+   hold at power-on, arrives and software writes an INV. Then a message of node 1 with the bit of node 2 arrives, software
    writes a second INV, and an offer with the last phase, a message of node 3
    and a message of node 2 follow. Expected: the first INV leaves at once, the
    message of node 1 leaves with its turn field unchanged, and the second INV
