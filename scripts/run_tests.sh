@@ -127,11 +127,18 @@ if [[ $want_top == yes ]] && compgen -G "dv/tb/*.sv" > /dev/null; then
         }
       }
       /^[[:space:]]*(#|$)/ { next }
-      NF != 2 || $2 !~ /^[0-9]+$/ { print "unparsed " $0; next }
+      NF < 2 || $2 !~ /^[0-9]+$/ { print "unparsed " $0; next }
+      {
+        plusargs = ""
+        for (i = 3; i <= NF; i++) {
+          if ($i !~ /^\+[^ ]+$/) { print "unparsed " $0; next }
+          plusargs = plusargs " " $i
+        }
+      }
       selected == "  " || index(selected, " " $1 " ") || index(selected, " " $1 ":" $2 " ") ||
         index(selected, " " $1 "_gated ") {
         if ($1 in skipped) print "skipped " $1 ":" $2, skipped[$1]
-        else print $1 ":" $2, $1, out "/top/built", out "/top/obj/Vtb_top", "+test=" $1, "+seed=" $2
+        else print $1 ":" $2, $1, out "/top/built", out "/top/obj/Vtb_top", "+test=" $1, "+seed=" $2 plusargs
       }' "$list" >> "$plan"
   fi
 fi
