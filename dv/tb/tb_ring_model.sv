@@ -831,7 +831,9 @@ module tb_ring_model #(
           end else begin
             forwarded_by_instance[message.kind]++;
             if (offer_state == OFFER_REQ && !offer_delivered && in_ack &&
-                offered.message == without_instance_turn(message)) begin
+                offered.message == without_instance_turn(
+                    message
+                )) begin
               delivered(offered, offered_at, ack_rise);
               offer_delivered = 1'b1;
             end
