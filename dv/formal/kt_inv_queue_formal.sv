@@ -115,7 +115,8 @@ module kt_inv_queue_formal
     if (started && rst_n) begin
       for (int bank = 0; bank < NUM_WORLDS; bank++) begin
         assert (model_count[bank] <= COUNT_WIDTH'(DEPTH));
-        assert (model_count[bank] + COUNT_WIDTH'(written_here[bank]) <= COUNT_WIDTH'(DEPTH));
+        assert ((COUNT_WIDTH + 1)'(model_count[bank]) + (COUNT_WIDTH + 1)'(written_here[bank]) <=
+                (COUNT_WIDTH + 1)'(DEPTH));
         assert (cmd.free[bank] ==
                 COUNT_WIDTH'(DEPTH) - model_count[bank] - COUNT_WIDTH'(written_here[bank]));
         if (send_fire && ring.send_cmd.world == 1'(bank) && !send_flush) begin

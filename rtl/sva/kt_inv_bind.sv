@@ -1,6 +1,8 @@
 // Checker binding for kt_inv
 bind kt_inv kt_inv_sva #(
-    .CONSUMERS(CONSUMERS)
+    .CONSUMERS(CONSUMERS),
+    .COUNT_WIDTH(COUNT_WIDTH),
+    .DRAIN_COUNT_WIDTH(DRAIN_COUNT_WIDTH)
 ) u_inv_sva (
     .clk(clk),
     .rst_n(rst_n),

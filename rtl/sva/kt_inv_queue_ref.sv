@@ -96,7 +96,9 @@ module kt_inv_queue_ref
       end
 
       if (written_queued[bank]) begin
-        next_entries[next_count[COUNT_WIDTH-2:0]] = written_cmd;
+        for (int index = 0; index < DEPTH; index++) begin
+          if (COUNT_WIDTH'(index) == next_count) next_entries[index] = written_cmd;
+        end
         next_count = next_count + 1'b1;
       end
     end

@@ -2,14 +2,16 @@
 module kt_inv_sva
   import kt_pkg::*;
 #(
-    parameter int CONSUMERS = 7
+    parameter int CONSUMERS = 7,
+    parameter int COUNT_WIDTH = $clog2(CMDQ_DEPTH + 1),
+    parameter int DRAIN_COUNT_WIDTH = 4
 ) (
     input logic clk,
     input logic rst_n,
     input logic cmd_valid,
     input inv_cmd_t cmd,
-    input logic [NUM_WORLDS-1:0][3:0] free,
-    input logic [NUM_WORLDS-1:0][3:0] count,
+    input logic [NUM_WORLDS-1:0][COUNT_WIDTH-1:0] free,
+    input logic [NUM_WORLDS-1:0][COUNT_WIDTH-1:0] count,
     input logic [NUM_WORLDS-1:0] push,
     input logic [NUM_WORLDS-1:0] flush,
     input logic [NUM_WORLDS-1:0] pop,
@@ -30,8 +32,8 @@ module kt_inv_sva
     input logic epoch,
     input logic [CONSUMERS-1:0][1:0] pending,
     input logic [CONSUMERS-1:0] busy,
-    input logic [3:0] waiting,
-    input logic [3:0] active
+    input logic [DRAIN_COUNT_WIDTH-1:0] waiting,
+    input logic [DRAIN_COUNT_WIDTH-1:0] active
 );
   logic is_flush;
   logic entering_clear;
@@ -68,11 +70,12 @@ module kt_inv_sva
   // Queues
   a_count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      count[0] <= 4'(CMDQ_DEPTH) && count[1] <= 4'(CMDQ_DEPTH));
+      count[0] <= COUNT_WIDTH'(CMDQ_DEPTH) && count[1] <= COUNT_WIDTH'(CMDQ_DEPTH));
 
   a_push_has_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (push[0] |-> count[0] < 4'(CMDQ_DEPTH)) and (push[1] |-> count[1] < 4'(CMDQ_DEPTH)));
+      (push[0] |-> count[0] < COUNT_WIDTH'(CMDQ_DEPTH)) and
+      (push[1] |-> count[1] < COUNT_WIDTH'(CMDQ_DEPTH)));
 
   a_flush_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -132,13 +135,15 @@ module kt_inv_sva
   ));
 
   a_drain_counts :
-  assert property (@(posedge clk) disable iff (!rst_n) 5'(waiting) + 5'(active) < 5'd16);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (DRAIN_COUNT_WIDTH + 1)'(waiting) + (DRAIN_COUNT_WIDTH + 1)'(active) <
+      (DRAIN_COUNT_WIDTH + 1)'(2 ** DRAIN_COUNT_WIDTH));
   // Reference of the queues and flush slots
   logic model_written;
   inv_cmd_t model_written_cmd;
   logic [NUM_WORLDS-1:0] model_written_queued;
   inv_cmd_t [NUM_WORLDS-1:0][CMDQ_DEPTH-1:0] model_entries;
-  logic [NUM_WORLDS-1:0][3:0] model_count;
+  logic [NUM_WORLDS-1:0][COUNT_WIDTH-1:0] model_count;
   logic [NUM_WORLDS-1:0] model_slot;
   logic [NUM_WORLDS-1:0] model_slot_all;
   logic send_flush;
@@ -179,11 +184,13 @@ module kt_inv_sva
 
     a_free_matches :
     assert property (@(posedge clk) disable iff (!rst_n)
-        free[bank] == 4'(CMDQ_DEPTH) - model_count[bank] - 4'(model_written_queued[bank]));
+        free[bank] == COUNT_WIDTH'(CMDQ_DEPTH) - model_count[bank] -
+        COUNT_WIDTH'(model_written_queued[bank]));
 
     a_entries_fit :
     assert property (@(posedge clk) disable iff (!rst_n)
-        model_count[bank] + 4'(model_written_queued[bank]) <= 4'(CMDQ_DEPTH));
+        (COUNT_WIDTH + 1)'(model_count[bank]) + (COUNT_WIDTH + 1)'(model_written_queued[bank]) <=
+        (COUNT_WIDTH + 1)'(CMDQ_DEPTH));
   end
 
   a_flush_slot_first :
@@ -221,7 +228,7 @@ module kt_inv_sva
   // Cover points
   c_flush_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n)
-      flush != '0 && count[!flush[0]] == 4'(CMDQ_DEPTH));
+      flush != '0 && count[!flush[0]] == COUNT_WIDTH'(CMDQ_DEPTH));
 
   c_flush_offer_waiting :
   cover property (@(posedge clk) disable iff (!rst_n) send_valid && !send_ready ##1 flush_now);
@@ -230,7 +237,7 @@ module kt_inv_sva
   cover property (@(posedge clk) disable iff (!rst_n) take_valid && flush_now);
 
   c_bump_shared :
-  cover property (@(posedge clk) disable iff (!rst_n) waiting > 4'd1);
+  cover property (@(posedge clk) disable iff (!rst_n) waiting > DRAIN_COUNT_WIDTH'(1));
 
   c_sync_sent :
   cover property (@(posedge clk) disable iff (!rst_n) send_fire && send_cmd.op == CMD_SYNC);

@@ -812,11 +812,17 @@ module tb_inv;
   // A secure flush with both queues full, arrivals waiting and the ring taking
   // nothing is applied two cycles after its write
   task automatic test_flush_priority();
+    int secure_syncs;
+    int normal_syncs;
     begin_test("inv_flush_priority");
     set_quiet_ring();
+    secure_syncs = 0;
+    normal_syncs = 0;
     for (int index = 0; index < CMDQ_DEPTH; index++) begin
       write_op(WORLD_SECURE, index % 3 == 2 ? CMD_SYNC : CMD_INV_S1_ADDR);
       write_op(WORLD_NORMAL, index % 4 == 3 ? CMD_SYNC : CMD_INV_ASID);
+      if (index % 3 == 2) secure_syncs++;
+      if (index % 4 == 3) normal_syncs++;
     end
     arrival_rate = 100;
     take_rate = 100;
@@ -830,11 +836,13 @@ module tb_inv;
     check_flush_applied("normal flush");
     arrival_rate = 0;
     idle_cycles(10);
-    check(cmd.free[0] == 4'(CMDQ_DEPTH - 2), $sformatf("secure free %0d after flush", cmd.free[0]));
-    check(cmd.free[1] == 4'(CMDQ_DEPTH - 2), $sformatf("normal free %0d after flush", cmd.free[1]));
+    check(cmd.free[0] == 4'(CMDQ_DEPTH - secure_syncs), $sformatf(
+          "secure free %0d after flush, expected %0d", cmd.free[0], CMDQ_DEPTH - secure_syncs));
+    check(cmd.free[1] == 4'(CMDQ_DEPTH - normal_syncs), $sformatf(
+          "normal free %0d after flush, expected %0d", cmd.free[1], CMDQ_DEPTH - normal_syncs));
 
     // Secure queue full of syncs
-    for (int index = 0; index < CMDQ_DEPTH - 2; index++) write_op(WORLD_SECURE, CMD_SYNC);
+    for (int index = secure_syncs; index < CMDQ_DEPTH; index++) write_op(WORLD_SECURE, CMD_SYNC);
     check(cmd.free[0] == 0, "secure queue of syncs not full");
     write_op(WORLD_SECURE, CMD_INV_WORLD);
     check_flush_applied("flush over a queue of syncs");
