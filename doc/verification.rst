@@ -265,6 +265,13 @@ rule changed.
      - smtbmc bitwuzla
      - unbounded (induction, 1 step)
      - proved, 71 s
+   * - ``kt_inv_queue_reduced`` (same harness on the reduced size
+       package, 4 entries each)
+     - As ``kt_inv_queue``, with ``free`` equal to four minus the entries
+     - smtbmc bitwuzla
+     - unbounded (induction, 1 step)
+     - proved, 11 s (``make formal FORMAL_JOBS="kt_inv_queue
+       kt_inv_queue_reduced"``)
    * - ``kt_inv_drain`` (kt_inv_drain, 7 units)
      - A bump needs a waiting drain, no unit busy with a command applied
        before a waiting drain, and an empty epoch to enter. Drains end only
