@@ -7,7 +7,8 @@ show. A second reading of the plan added DR-17 to DR-21, and the raster
 trace and the first synthesis of the whole design added DR-22 and DR-23.
 Later architecture changes got the same review. The change to the ring
 links and turns added DR-24 to DR-28, and the area cut of the L2 and the walk
-caches added DR-29. The table keeps each
+caches added DR-29. A review of the closure work added DR-30 to DR-40, and
+the shared search of the micro-TLB added DR-41. The table keeps each
 failing case, its severity, the fix now in the design and the test or run
 that covers it. "Not covered yet" means that the part is not built in this
 release, and the case is in the test plan for that part.
@@ -245,7 +246,8 @@ release, and the case is in the test plan for that part.
      - A local message is eligible when it meets every entry condition except
        the two free slots, and the count is cleared only when a local message
        enters (rule in *Shootdown ring and sync protocol*).
-     - Not covered yet, because turns are not built in this release
+     - ``ring_turn_hunger`` and the saturating runs ``ring_saturated_seed10``
+       and ``ring_saturated_clocks_seed11`` of ``tb_ring``
    * - DR-26
      - A null from a power-on data register carries a turn bit, and its
        receiver yields forever to an idle node, or a stale origin field ends a
@@ -255,8 +257,9 @@ release, and the case is in the test plan for that part.
        a null nor a repeat dropped by the phase rule sets or clears a yield.
      - The null half: the null assertions of the ring checker and the
        unequal-clock runs ``ring_clocks_seed8`` and ``ring_clocks_seed9`` of
-       ``tb_ring``, in which nulls are taken and dropped. The yield half is
-       not covered yet, because turns are not built in this release
+       ``tb_ring``, in which nulls are taken and dropped. The yield half:
+       ``ring_turn_yield`` of ``tb_ring`` (a null with a turn bit and an offer
+       dropped by the phase rule)
    * - DR-27
      - Under saturating traffic at every node a node's own commands wait for
        an empty buffer without bound, and its syncs never complete.
@@ -264,10 +267,12 @@ release, and the case is in the test plan for that part.
      - Turns: a node that waited for four forwarded messages asks the others
        to stop sending new messages. A command enters within 34 forwarded
        messages and then two ``ring_out`` handshakes, without resets. The
-       rule is settled in *Shootdown ring and sync protocol* but not built in
-       this release.
+       rule is settled in *Shootdown ring and sync protocol* and built in
+       the ring node.
      - Turn model of ``make model`` (its variant without requests exceeds the
-       bound). Not covered yet in the RTL
+       bound), the saturating runs of ``tb_ring`` (worst wait 20 forwarded
+       messages and 2 handshakes over 25 seeds), ``ring_local_progress`` at
+       the top (worst 9) and the yield assertions of the ring checker
    * - DR-28
      - A neighbour much slower or faster than the node. After a reset of the
        sender with req high, a stale ack arrives while it offers its next
@@ -277,7 +282,8 @@ release, and the case is in the test plan for that part.
        old discard rule dropped.
      - high
      - The settle time is the ``kt_top`` parameter ``RING_SETTLE``, at least
-       3 * ceil(f_node / f_slow) + 4. The first handshake after reset is a
+       (3 + A) * ceil(f_node / f_slow) + 4, where A is the downstream
+       receiver's reaction time (DR-31). The first handshake after reset is a
        null, and a phase bit per handshake lets the receiver drop repeats
        and take every new message.
      - Link model of ``make model`` (variants without the null, the phase or
@@ -302,3 +308,118 @@ release, and the case is in the test plan for that part.
      - ``inv_l2_overtakes``, ``inv_walk_accept_race``, ``inv_port_queue_race``,
        ``inv_walk_s2_change``, ``dr06_install_after_inv`` and ``rand_inv_sync``
        (top), ``tb_l2tlb`` and ``tb_ptw``
+   * - DR-30
+     - The instance's SYNC is out while its buffer is busy (a forwarded SYNC
+       held for its drain, or ring_out blocked), and two neighbour RESETs
+       arrive. The SYNC takes a new number at each RESET, so its first new
+       number is never sent, and the top-level ring model reported a lost
+       message. A reset neighbour's RESET also waits behind SYNCs held for
+       their drains, up to 34,593 cycles in ``reset_neighbour_links``.
+     - high until found, then none for the design
+     - The design follows the protocol's rule for renumbering. The ring model
+       was at fault and now numbers the instance's SYNCs as the instance's
+       counter does. ``reset_neighbour_links`` waits up to 200,000 cycles for
+       a reset neighbour.
+     - ``ring_reset_seq_skip`` (fails with the old model),
+       ``reset_neighbour_links`` on seeds 32, 1 and 7 and on 1001 to 1025
+   * - DR-31
+     - The top-level ring model committed to a take on its first sample of req
+       and raised ack up to three of its cycles later, even after req fell.
+       After a short reset of the instance that late ack reached it after its
+       settle time, ended its null, and the next message could be dropped as a
+       repeat (``ring_clock_late_ack``, ``ring_clock_quarter`` seed 102).
+     - medium
+     - The link rule names the receiver's reaction time A, and
+       ``RING_SETTLE`` must be at least (3 + A) * ceil(f_node / f_slow) + 4.
+       ``kt_inv_ring_rx`` has A = 0. The ring model answers as the RTL
+       receiver does, keeps the late commit as an option, and reports a
+       neighbour outside the rule.
+     - ``ring_clock_quarter`` (seeds 41 and 102), ``ring_clock_late_ack``
+       (A = 3 at half rate), ``ring_clock_late_ack_outside`` (A = 3 at quarter
+       rate, breach reported)
+   * - DR-32
+     - The proof of the link at a bounded clock ratio was undecided after
+       900 s, so the redesigned link had no proof at any ratio.
+     - medium
+     - The link harnesses run each clock as an enable of the solver's step.
+       ``kt_ring_link_bounded`` (ratio up to 2, settle 10) and
+       ``kt_ring_link_quarter`` (ratio up to 4, settle 16) prove the handshake
+       properties, and the free-ratio harness stays a listed failure.
+     - ``make formal``
+   * - DR-33
+     - A node becomes hungry while its only waiting message is its second
+       RESET or a message to send again. That message disappears when the
+       first RESET or the old copy returns, so the node has nothing to send,
+       and every node that yields to it holds its new commands.
+     - medium
+     - Only a new command or flush message starts the turn count. A RESET or
+       a resend waiting alone gets no turn (listed as a known issue).
+     - Worked by reading. The offer assertion of the ring checker in every
+       test and the reset runs of ``tb_ring``, none of which hangs
+   * - DR-34
+     - The fault writer registers its full flag, so a record whose turn comes
+       in the cycle in which an ``FQ_CONS`` write made room was dropped with
+       ``OVERFLOW``.
+     - medium
+     - A record that sees the flag set waits one cycle and is dropped only if
+       the flag is still set. The flag stays registered.
+     - ``fault_cons_race`` (top), ``fault_overflow_cons_race`` of
+       ``tb_fault``, proofs ``kt_fault`` and ``kt_fault_lost``
+   * - DR-35
+     - An apply holds back L2 arbitration for its cycle. One apply in the
+       arbitration cycle gives an L2 hit in cycle 7 and the second of a
+       port's AR and AW pair in cycle 8. Two applies two cycles apart put
+       that second request in cycle 9, and applies in every cycle hold
+       lookups back while they last.
+     - low
+     - None for one apply, which stays within 8 cycles. The two-apply case is
+       a listed known issue. kt_inv cannot apply in every cycle for long
+       (flushes come from APB writes, ring messages from four-phase
+       handshakes), which is argued, not measured.
+     - ``l2_hit_under_inv`` (top), ``apply_hit_latency`` of ``tb_l2tlb``
+   * - DR-36
+     - Yosys flattened kt_power, kt_inv and the micro-TLB glue into the top
+       level of the netlist that ``make budgets`` reads, so 43 port groups of
+       the laid-out units keep the flat share instead of a budget derived
+       from the design.
+     - medium
+     - Not fixed in this release. The budget run needs the hierarchy of every
+       laid-out unit kept, and the full ``make synth`` that it reads was not
+       rerun.
+     - Not covered yet
+   * - DR-37
+     - The reduced-size build of the layouts and the gate-level test had
+       passed no top-level test.
+     - medium
+     - ``make test KT_SIM_F=syn/reduced/kt_sim.f`` skips the tests of
+       ``dv/tests/reduced_skip.list`` for their size dependence, and
+       ``make regress`` ends with that run. The first run found the faults of
+       DR-40.
+     - ``make test KT_SIM_F=syn/reduced/kt_sim.f``
+   * - DR-38
+     - The gate-level run on the reduced-size netlist did not end, so the
+       netlist has passed no test.
+     - medium
+     - Not fixed in this release (see known issues).
+     - Not covered yet
+   * - DR-39
+     - ``make coverage`` missed 5 of 114 cover points without naming them, and
+       a clean CI run took 42 minutes against the aim of 30.
+     - low
+     - Four misses were points of the single ring node, now reached by
+       directed cases of ``tb_ring``. CI stages run side by side, the long
+       runs start first, and the mutant copies share a compiler cache.
+     - ``make coverage``, the stage times that ``make ci`` prints
+   * - DR-41
+     - The micro-TLB's entries share one search comparator among the
+       invalidation clear, the install overlap check and the prefetch probe.
+       A fill that arrives in the cycle of an apply finds the comparator
+       taken, and a prefetch probe can wait behind applies and fills.
+     - low
+     - A fill in an apply cycle is not installed, and the requests waiting
+       for it still get its answer, so the next access to that page asks the
+       L2 again. The prefetch probe waits for a free comparator. Worked cycle
+       by cycle, no fault found.
+     - ``search_port`` of ``tb_utlb``, the search assertions and
+       ``c_install_dropped_in_apply`` of the micro-TLB checker, and the
+       top-level random tests

@@ -771,7 +771,7 @@ path with the index ``*``. ``tb_ring`` holds the ring node twice, as the four
 nodes of its random runs and as ``u_single``, the node whose ring the directed
 cases play, so the ring node's points count twice in ``tb_ring``.
 
-``make coverage`` after a full ``make test`` of this release reported 109 of
+``make coverage`` after a full ``make test`` of the previous release reported 109 of
 114 cover points, 100.0% of lines (1,511) and 97.3% of branches (4,525 of
 4,649). Four of the five missed points were those of ``kt_inv_ring`` under
 ``u_single``. The random runs hit them in the four-node ring, but no directed
@@ -808,9 +808,19 @@ specification.
      - ``ring_handover_held``
 
 With these cases the unit testbenches hit all 61 of their own points, as
-merged by ``verilator_coverage`` from one run of each unit testbench, so the
-fifth miss is one of the 53 points under ``tb_top``. It has not been named
-yet, because that needs the data of a full top-level run.
+merged by ``verilator_coverage`` from one run of each unit testbench.
+
+A full ``make test`` and ``make coverage`` of the merged tree, with the two
+turn points that the turn rule added, reported 124 of 126 cover points, 99.9%
+of lines (1,547 of 1,549) and 96.4% of branches (4,674 of 4,848). Both misses
+are points of ``kt_inv_ring_sva`` in the instance under ``tb_top``, and both
+are hit by the two instances of ``tb_ring``. ``c_older_reset_dropped`` was
+the fifth miss named above: an own RESET of an older generation returns
+after a second reset of the instance, and no top-level test resets the
+instance twice while its RESET is on the ring. ``c_command_yields`` needs a
+hungry neighbour, and the top-level ring model never becomes hungry. Both
+stay in the test plan, and each needs a top-level test (or a ring model that
+asks for turns) to close it.
 
 Mutants
 -------

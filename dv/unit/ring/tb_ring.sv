@@ -968,11 +968,7 @@ module tb_ring;
   // A command of another node as it arrives on ring_in
   function automatic ring_msg_t foreign_inv(int origin, int seq);
     ring_msg_t msg;
-    msg = '0;
-    msg.msg_type = RING_INV;
-    msg.origin = NODE_WIDTH'(origin);
-    msg.seq = RING_SEQ_WIDTH'(seq);
-    msg.op = CMD_INV_ASID;
+    msg = foreign_message(origin, seq, '0);
     msg.world = 1'(seq);
     msg.asid = ASID_WIDTH'(16'h0a50 + seq);
     msg.vpn = VPN_WIDTH'(32'h1_2340 + seq);

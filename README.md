@@ -36,10 +36,12 @@ shootdown ring.
   from two 8-entry command queues (one per register bank) with a flush slot
   each, and syncs that wait only for older work through a one-bit epoch.
 - A shootdown ring node with four-phase links, a two-slot forwarding buffer,
-  an origin table of four unreturned messages and the reset fence with a
-  RESET generation. The links tolerate unrelated neighbour clocks and resets
-  on either side, with a settle time set by the `kt_top` parameter
-  `RING_SETTLE`.
+  an origin table of four unreturned messages, the reset fence with a RESET
+  generation, and turns that let a waiting local command in within a bounded
+  number of forwarded messages. The links tolerate unrelated neighbour clocks
+  and resets on either side, with a settle time set by the `kt_top` parameter
+  `RING_SETTLE` from the slowest neighbour clock and the receiver's reaction
+  time.
 - APB4 registers banked by PPROT[1], and per-world fault queues in memory
   with level interrupts.
 - A clock gate per port, for the L2, for the walker and for the fault writer,
@@ -66,7 +68,7 @@ The ports, registers and memory formats are specified in
 | `make test` | Unit testbenches and the top-level tests of `dv/tests/tests.list`; prints `N passed, M failed` |
 | `make coverage` | Line, branch and cover-point coverage of the RTL from the last `make test` |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv` against its test, on copies |
-| `make regress` | The randomized top-level tests over 25 seeds each (`REGRESS_SEEDS`), outside CI |
+| `make regress` | The randomized top-level tests over 25 seeds each (`REGRESS_SEEDS`), then the top-level suite on the reduced-size build, outside CI |
 | `make model` | The rumur models of the ring and the invalidation pipeline (outside CI) |
 | `make raster-frame` | The raster decode trace over a whole frame, with its figures (outside CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 425 MHz (outside CI), of one unit alone with `SYNTH_TOP=<unit>` |
@@ -88,6 +90,10 @@ built once.
 | Micro-TLB hit, cycles added to AR or AW | at most 2 | 2 | `make test` (dr15_hit_latency) |
 | Micro-TLB translations per cycle per port and direction | 1 | 1.00 | `make test` (dr15_hit_latency) |
 | L2 hit, cycles added | at most 8 | 6 | `make test` (dr12_l2_latency) |
+| L2 hit with one invalidation applying at any cycle of the lookup, cycles added | at most 8 | 7 | `make test` (l2_hit_under_inv) |
+| L2 hit with both command queues kept full, and with the ring flooded as well | none | 6 to 7 for the reads that hit (7 of 24); with the flood no read hit and every read walked, at most 154 | `make test` (l2_hit_under_inv) |
+| Second L2 hit of a port's AR and AW pair with one apply, and with two applies two cycles apart | at most 8 | 8, and 9 (see known issues) | `make test TESTS=tb_l2tlb` (apply_hit_latency) |
+| Wait of a local ring command under saturating neighbour traffic, in forwarded messages | at most 34 (ring protocol bound) | 9 at the top, 20 in the ring testbench over seeds 1001 to 1025 (2 `ring_out` handshakes against 2) | `make test` (ring_local_progress, tb_ring) |
 | PTE reads of a cold nested 4 KiB walk | 15 | 15 | `make test` (cold_nested_15) |
 | PTE reads with a stage-1 pointer hit and a stage-2 leaf hit | 1 | 1 | `make test` (pwc_hits) |
 | Extra wait of an error read burst under continuous interleaving | next beat boundary after 16 cycles | 16 cycles | `make test` (dr10_interleave) |
@@ -104,8 +110,8 @@ built once.
 | Clock on ASAP7, slow corner, before placement | 425 MHz | met, worst slack +226.2 ps (see Synthesis) | `make synth` |
 | Clock on ASAP7 after routing, slow and fast corner, setup and hold | 425 MHz, no negative slack | met in kt_regs and kt_power, worst slack +5.3 ps (hold, kt_regs, WC), other units not yet laid out (see Layout) | `make pnr` |
 | Cells of the full-size design, with the way macros | none | 710,761 and 8 `fakeram7_128x64` | `make synth` |
-| Line, branch and cover-point coverage of the RTL | 90% of lines and branches, every cover point | lines 100.0% (1,511), branches 97.3% (4,525 of 4,649), cover points 109 of 114, missed (see known issues) | `make coverage` |
-| SymbiYosys proofs of the queues, drains, fault writer, Q-Channel, ring table and ring link | pass | 11 of 12 harnesses proved unbounded; `kt_ring_link` proves data stability and at most one take, and fails its two listed handshake properties with free clock ratios (see known issues) | `make formal` |
+| Line, branch and cover-point coverage of the RTL | 90% of lines and branches, every cover point | lines 99.9% (1,547 of 1,549), branches 96.4% (4,674 of 4,848), cover points 124 of 126, missed (see known issues) | `make coverage` |
+| SymbiYosys proofs of the queues, drains, fault writer, Q-Channel, ring table and ring link | pass | 12 of 13 harnesses proved, the link at clock ratios up to 2 and up to 4; `kt_ring_link` proves data stability and at most one take, and fails its two listed handshake properties with free clock ratios (see known issues) | `make formal` |
 | Ring, link, turn and pipeline models | pass | pass, 7,640,144, 1,812, 4,290,761 and 51,164 states | `make model` |
 
 The raster decode trace is generated by a task of the top-level testbench
@@ -226,12 +232,14 @@ clock latency at its seven gated-clock outputs.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | kt_regs | full | 3,081 | 390.9 µm² | 44.2% | 0 | 0 | +158.7 / 0.0 ps | +5.3 / 0.0 ps | +310.5 / 0.0 ps | +22.0 / 0.0 ps | 20.9 / 11.6 ps | `make pnr PNR_TOP=kt_regs` |
 | kt_power | full | 242 | 25.8 µm² | 51.6% | 0 | 0 | +114.2 / 0.0 ps | +25.1 / 0.0 ps | +228.1 / 0.0 ps | +38.1 / 0.0 ps | 36.1 / 16.1 ps | `make pnr PNR_TOP=kt_power` |
+| kt_fault | full | 10,570 | 1,448.0 µm² | 43.2% | 0 | 0 | +12.9 / 0.0 ps | +51.0 / 0.0 ps | +51.7 / 0.0 ps | +43.1 / 0.0 ps | 20.9 / 12.1 ps | `make pnr PNR_TOP=kt_fault` |
 
 Cells are the standard cells of the final layout without fill, and area and
 utilization are theirs in the core. Each run above passed every check of
 `scripts/pnr_report.py`. The kt_regs run took 50 minutes on an 8-core machine
-that several other builds were sharing, 34 of them in detailed routing, and
-kt_power took 8 minutes.
+that several other builds were sharing, 34 of them in detailed routing,
+kt_power took 8 minutes, and kt_fault 95 minutes at a load average of 22 to
+37, 69 of them in detailed routing.
 
 kt_regs and kt_power were laid out before the budgets counted from the clock
 at a flop of the unit (see Port budgets), with every port delay counted from
@@ -241,8 +249,25 @@ flow's buffer limit after 2,118 hold buffers with the worst hold slack still
 at -101.5 ps, at the fault records' buffer flops
 (`g_source[2].u_buffer.storage`), because the inputs' earliest arrival of
 about 44 ps was counted from the clock port while the flops' clock came about
-100 ps later through the new tree. The second kt_fault run uses the budgets
-as they are now.
+100 ps later through the new tree. The second kt_fault run, with the budgets
+counted from a flop's clock, passed. Clock-tree synthesis needed no hold
+buffers, and the buffer flops that failed before have +43.1 ps of hold slack
+at BC. It laid out the fault writer from before its full-flag change, which
+adds two flops per world and one input to the drop decision and has not been
+laid out. Its worst setup path is the reset feed-through from `rst_n` to
+`idle` (+12.9 ps at WC), which uses 72.1 ps of the 85 ps that the two port
+budgets leave it. `make budgets` does not time `rst_n`, so that pair of
+budgets was not derived from a timed path.
+
+The first kt_ctx run stopped at pin placement. kt_ctx sends its 16-entry
+descriptor table (3,184 bits) to each of the four ports, so the unit alone
+has 13,811 port bits, and a die at 40% utilization has room for 3,616 pins at
+two tracks a pin on one layer pair. Synthesis also adds about 10,100
+buffers to drive the four copies. `syn/config.mk` now places kt_ctx's pins on
+two layer pairs at one track on a die at 30%, which gives 14,592 places, and
+a floorplan and pin placement run with these settings passed. The layout
+itself has not been run again. A wrapper that brings the table out once
+would say more about the full design.
 
 In the kt_power layout the seven clock-gating cells and the flops that drive
 their enables share one balanced tree (the skew above includes the cells'
@@ -404,32 +429,31 @@ Tests and proofs
   client's read channel is in order. Page P + 1 of each stream's first page
   also walks on demand, since a prefetch of P + 2 never covers it. A whole
   frame spreads these over about 1.3 million address cycles.
-- `reset_neighbour_links` (seed 32) fails. On this release the instance
-  sends a SYNC out of sequence after a neighbour reset, and on a build of the
-  previous release a node of the testbench's ring model stayed fenced after
-  its reset. It fails for several other seeds too, and its cause has not been
-  found, so a fault of the ring after a neighbour reset is not ruled out.
-- `ring_clock_late_ack` and `ring_clock_quarter` with seed 102 fail. Their
-  ring model runs at a quarter of the instance's clock and raises ack up to
-  three of its cycles after it decided to take, which is later after a req
-  falls than the `RING_SETTLE` rule of the ring protocol assumes (a receiver
-  that acknowledges within its own synchronizer delay). After a one-cycle
-  instance reset the instance raises ring_out req while that late ack is
-  high. The testbench's `RING_SETTLE` of 16 only follows the rule.
-  `ring_clock_quarter` with seed 41 and `ring_clock_triple` pass.
-- `ring_local_progress` fails, because the turn rule of the ring protocol
-  (design review DR-25 to DR-27) is not built. A local message still enters
-  only an empty forwarding buffer, so under saturating neighbour traffic it
-  can wait without bound (more than 40,000 cycles with a late-acknowledging
-  downstream neighbour). The turn rule is model-checked at three nodes only.
+- `qch_stop_ring_traffic` fails on its seed of `dv/tests/tests.list` (43)
+  and on seeds 1002 and 1009. QACTIVE is high while the clock is stopped
+  although both raw ring levels are low. It passed before the ring model got
+  the RTL receiver's timing and the turn rule was built, and its cause is not
+  established. A QACTIVE that rises without a request only restarts the
+  clock, so no hang follows from it, but the stopped-idle rule of the
+  Q-Channel is not shown.
+- `ring_clock_triple` fails on seeds 1003 and 1013 of a sweep of seeds 1001
+  to 1013, with its cause not established. The instance forwards a RESET
+  after dropping an INV that followed a short reset of the ring_in
+  neighbour. Its seed of `dv/tests/tests.list` passes.
+- A ring neighbour outside the `RING_SETTLE` rule (a slower clock than the
+  setting covers, or an ack later than its reaction time A allows) is not
+  supported. Its late ack after our reset can end our null and lose the next
+  message. The instance cannot tell such an ack from a real answer, so the
+  RTL has no check, and the top-level ring model reports it
+  (`ring_clock_late_ack_outside`).
 - `make formal` lists two properties of `kt_ring_link` as known failures in
   `dv/formal/known_failures.list`. With the two clocks free, a late ack of a
   handshake cut by a sender reset can end a later handshake, because no
-  settle time covers an unbounded clock ratio. The proof with the ratio
-  bounded (`dv/formal/manual/kt_ring_link_half.sby`) passed on the link
-  before its phase bit and null handshake, and was undecided after 900 s on
-  the current link, so the link rules are shown by `make model` and the ring
-  unit testbench (clock ratios up to 4) but not proved on the RTL.
+  settle time covers an unbounded clock ratio. `kt_ring_link_bounded`
+  (ratio up to 2, settle 10) and `kt_ring_link_quarter` (ratio up to 4,
+  settle 16) prove them. The link proofs run each clock as an enable of the
+  solver's step, model no metastability and have no late-committing
+  receiver, so a reaction time above zero rests on the top-level tests.
 - The link handshake properties have no bound checker in simulation. The
   ring unit testbench checks delivery at both ends of every link instead.
 - The drain bound of `kt_inv_drain_bound` (18 cycles) holds for units that
@@ -441,38 +465,61 @@ Tests and proofs
   The kt_power proof leaves the units' idle inputs free, so that the
   instance stays idle while stopped rests on the closed ports and on ring
   neighbours that raise ack only in answer to req.
-- One clean run of `bash .ci/run` took about 45 minutes, past the aim of half
-  an hour. The machine was running a layout and a gate-level simulation at
-  the same time, and the run has not been timed on an idle machine.
-- `make coverage` reaches 109 of 114 cover points. The five that no test
-  reaches have not been identified yet.
+- PLACEHOLDER_CI
+- `make coverage` reaches 124 of 126 cover points. The two misses are
+  points of the ring checker in the instance of the top-level testbench:
+  `c_command_yields`, because the top-level ring model never becomes hungry
+  and so never asks the instance to yield (`tb_ring` reaches it), and
+  `c_older_reset_dropped`, an own RESET of an older generation that returns
+  after a second reset of the instance, which no top-level test sets up
+  (`tb_ring` reaches it in `ring_case4_old_reset_returns`).
 - The secure-flush measurement bounds the clear time by its earliest probe,
   2 cycles after the write, rather than giving the exact cycle.
 - Mutants m10 and m12 survive their tests and are waived with reasons in
   `dv/mutants/waivers.txt`. m03 and m17 survive too and are proved
   equivalent by eqy (`dv/mutants/prove.sh`). m11 left the table when the
-  walk caches were rewritten, and m31 was drawn in its place.
-- The reduced-size build of `syn/reduced` has not run the top-level tests of
-  `dv/tb`. Only the gate-level testbench has run on it, in Verilator.
+  walk caches were rewritten, and m02 when the micro-TLB's searches became
+  one, and m31 and m32 were drawn in their places.
+- On the reduced-size build (`make test KT_SIM_F=syn/reduced/kt_sim.f`) syncs
+  do not complete under traffic (`rand_inv_sync` seeds 31 and 32,
+  `qch_random`), and so a neighbour's RESET does not return
+  (`ring_clock_quarter`, `ring_clock_triple`). A drain started under client
+  traffic never ends, and the forwarded SYNC held for it then blocks the
+  node's buffer. The command queues are proved at the reduced depth, so a
+  unit's pending or busy count at reduced sizes is the suspect, and the
+  cause has not been found. This may be a fault of a size other than the
+  product's, and the full-size build does not show it. The tests of
+  `dv/tests/reduced_skip.list` are skipped there for their size dependence.
 - `make model` took 662 s for the ring model on a loaded machine, past the
-  five minutes we aim for. The ring model checks the RESET generation in one
-  order of three resets and still models the link with the receiver's old
-  discard rule. The pipeline model starts at the broadcast that the units
+  five minutes we aim for, and was not rerun on this release. The ring model
+  checks the RESET generation in one order of three resets and still models
+  the link with the receiver's old discard rule. The turn model has no
+  resets, so the turn bound is checked only in runs without resets, and the
+  top-level ring model never becomes hungry itself, so the instance's own
+  yields are exercised only in `tb_ring`. The pipeline model starts at the broadcast that the units
   see, so kt_inv's broadcast register and the one-cycle-late clears of the L2
   and walk caches are outside it.
 
 Design
 
-- kt_fault registers its full flag, so the flag is one cycle behind
-  `FQ_CONS`. A record whose turn comes in the cycle in which a `FQ_CONS`
-  write that made room reaches kt_fault is still dropped as full, with
-  `OVERFLOW` set. This was found by reading the RTL and has no test.
-- An apply holds back L2 lookups and walk steps for one cycle, because the
-  superpage array, the L2 flash clear and the walk caches clear one cycle
-  after it. An L2 hit alone is still valid in cycle 6, but a burst of applies
-  during its arbitration adds a cycle each, and the 8-cycle budget has not
-  been measured under invalidation traffic. Back-to-back steps of the walk
-  pipeline now run at half rate (3 steps in 6 cycles).
+- An apply holds back L2 arbitration for its cycle, because the superpage
+  array and the L2 flash clear act in the next cycle. One apply gives an L2
+  hit in cycle 7, and the second of a port's AR and AW pair in cycle 8. Two
+  applies two cycles apart put that second request in cycle 9, past the
+  8-cycle budget (`make test TESTS=tb_l2tlb`, apply_hit_latency). Applies in
+  every cycle hold lookups back while they last. kt_inv cannot apply in every
+  cycle for long (flushes come from APB writes, ring messages from four-phase
+  handshakes), which is argued from the RTL, not measured. Back-to-back steps
+  of the walk pipeline run at half rate (3 steps in 6 cycles).
+- Under a saturating stream of invalidations of other contexts, reads of
+  pages held in the L2 walk instead of hitting (17 of 24 with both command
+  queues full, all 24 with the ring flooded as well, in `l2_hit_under_inv`).
+  The specification allows an invalidation to clear more than it names, but
+  the L2 gives no benefit then.
+- A node whose only waiting local message is a RESET or a message to send
+  again gets no turn, so its wait has no bound under saturating traffic
+  (design review DR-33). A reset neighbour's RESET also waits behind SYNCs
+  held for their drains, up to 34,593 cycles in `reset_neighbour_links`.
 - A request that fails its access check on a cached or fresh entry is
   re-walked every time, because faults are not cached.
 - With 4 KiB pages at both stages the walker, not the micro-TLB, bounds the
@@ -480,7 +527,8 @@ Design
 - The W order queue of a port holds 16 writes. That size is argued from the
   8-entry pending queue and the trace rate, not proved.
 - `RING_SETTLE` must be sized by the integrator for the slowest neighbour
-  clock. The ring checker only checks its range (15 to 4,095). The RESET
+  clock and the downstream receiver's reaction time. The ring checker only
+  checks its range (15 to 4,095). The RESET
   generation is 8 bits, so it wraps after 256 resets of one node while an
   old RESET of that node is still on the ring.
 - The whole-frame raster figures were measured with `make raster-frame`
@@ -489,22 +537,28 @@ Design
 
 Area, synthesis and layout
 
-- The micro-TLB misses the area aim of half its size. The cut that shares
-  one search port among the entries' invalidation, install and prefetch
-  compares brought one port from 113,323 to 97,527 cells in
-  `make synth SYNTH_TOP=kt_utlb` (-14%), but it loses a fault record in
-  `rand_mixed` (seed 2), and it is not in this release. What holds the rest
-  is about 13,800 held bits, each a flop and a load select because the ASAP7
-  flops have no enable, the W buffer (16,300 cells) and the two lookup ports.
+- The micro-TLB misses the area aim of half its size after two attempts.
+  Sharing one search comparator per entry among invalidation, install
+  overlap and the prefetch probe, and selecting only the hit fields that the
+  pipe reads, brought one port from 113,323 to 101,061 cells in
+  `make synth SYNTH_TOP=kt_utlb` (-10.8%, worst slack +154.9 ps). What holds
+  the rest is 13,745 flops, each with a load select because the ASAP7 flops
+  have no enable, the W buffer (15,522 cells), the two lookup ports and the
+  95-bit descriptor-set select of each pipe. Clock gates on rows of held state
+  or a context table that entries point into would go further and were not
+  tried.
 - kt_l2tlb and kt_ptw with kt_pwc were cut by 20% and 13% in unit runs (see
   the area part of `doc/architecture.rst`). The synthesis table above and the
   cell count in the results table are from the previous release, before the
-  cuts and before the clock gates were mapped to `ICGx1_ASAP7_75t_R`.
-- `make pnr` has passed for kt_regs and kt_power only, both with the budgets
-  from before they counted from a flop's clock. The first kt_fault layout
-  stopped in clock-tree synthesis, and its second had not finished when
-  these figures were recorded. kt_inv with its ring node and kt_ctx have not
-  been laid out. kt_utlb, kt_l2tlb and kt_ptw have not been laid out, because
+  cuts of the L2, the walker and the micro-TLB and before the clock gates
+  were mapped to `ICGx1_ASAP7_75t_R`. The whole-block `make synth` has not
+  been rerun.
+- `make pnr` has passed for kt_regs, kt_power and kt_fault. kt_regs and
+  kt_power were laid out with the budgets from before they counted from a
+  flop's clock, and kt_fault before its full-flag change. kt_inv with its
+  ring node has not been laid out. The kt_ctx layout stopped at pin
+  placement (see Layout) and has not been run again with the pin settings
+  that fix it. kt_utlb, kt_l2tlb and kt_ptw have not been laid out, because
   each is past what one layout run can take at full size.
 - 43 port groups of the laid-out units keep the flat share of a client port
   instead of a budget from the full design. 26 of them are real connections
