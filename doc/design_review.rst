@@ -410,6 +410,21 @@ release, and the case is in the test plan for that part.
        directed cases of ``tb_ring``. CI stages run side by side, the long
        runs start first, and the mutant copies share a compiler cache.
      - ``make coverage``, the stage times that ``make ci`` prints
+   * - DR-40
+     - On the reduced-size build (``CMDQ_DEPTH`` 4) the kt_inv checker fired
+       from the first cycle of every top-level test, and with the checker
+       quieted, syncs under client traffic never completed, so a forwarded
+       SYNC held for its drain blocked the ring node's buffer and neighbour
+       RESETs did not return.
+     - high at reduced size
+     - The checker took its vectors as four bits per bank and its reference
+       queue indexed the tail wrongly for a depth that is not a power of two.
+       Both now take their widths from ``CMDQ_DEPTH``, and the queue is also
+       proved at the reduced size. The stalled drain is not found and is a
+       listed known issue. The full-size build does not show it.
+     - ``kt_inv_queue_reduced`` of ``make formal``, ``tb_inv`` on both size
+       packages, and ``make test KT_SIM_F=syn/reduced/kt_sim.f``
+       (``rand_inv_sync`` fails as listed)
    * - DR-41
      - The micro-TLB's entries share one search comparator among the
        invalidation clear, the install overlap check and the prefetch probe.
