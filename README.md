@@ -336,8 +336,11 @@ swap that one package and change no RTL. `syn/reduced/` holds such a variant
 with its own file lists, `syn/reduced/kt.f` for synthesis and
 `syn/reduced/kt_sim.f` for simulation, which `make lint` checks against the
 product's lists. `make synth KT_F=syn/reduced/kt.f` synthesizes it, and
-`make test KT_SIM_F=syn/reduced/kt_sim.f TESTS="..."` runs top-level tests on
-it. The four ports, every bus width and the register map stay as they are.
+`make test KT_SIM_F=syn/reduced/kt_sim.f` runs the tests on it and reports
+the tests of `dv/tests/reduced_skip.list` as skipped, each with the size that
+it depends on, and `make regress` ends with this run. The command queue proof
+also runs on the reduced package (`kt_inv_queue_reduced` in `make formal`).
+The four ports, every bus width and the register map stay as they are.
 
 | Constant | Product | Reduced |
 |---|---|---|
