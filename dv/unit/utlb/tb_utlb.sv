@@ -1726,6 +1726,22 @@ module tb_utlb;
     if (count_l2_vpn(29'hC0E, 1'b0) != 1) fail("demand on a faulted prefetch did not walk again");
     if (!t.faulted) fail("model: faulting page expected a fault");
 
+    // A prefetch that waits for the L2 counts in the epoch it started in, with no client
+    // transaction open
+    l2_prefetch_latency = 200;
+    map_range(29'hC30, 4, perm_all);
+    send(new_txn(1'b0, 4'd7, page_addr(29'hC30), SID_MAIN, 1'b1));
+    wait_done();
+    wait_cycles(10);
+    if (count_l2_vpn(29'hC32, 1'b1) != 1) begin
+      fail("no prefetch of P + 2 to hold");
+    end else if (open_txns() != 0 || inv.pending != 2'b01) begin
+      fail("a prefetch waiting for the L2 does not count in its epoch");
+    end
+    wait_cycles(250);
+    if (inv.pending != 2'b00) fail("pending still set after the prefetch answer");
+    l2_prefetch_latency = 30;
+
     // Distance 0 is taken as 1
     desc_table[1][2] = make_set(1'b1, 1'b1, 14'd5, 16'd7, 1'b1, 3'd0);
     ctx_preload(8'd2, 1'b1);
