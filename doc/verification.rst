@@ -882,8 +882,15 @@ Open survivors         0
 
 That run predates the rewrite of the walk caches, where the line of m11 was
 rewritten. m11 therefore left the table, and m31 was drawn in its place from
-the same unit and class with ``draw.sh --replace``. In the CI run of this
-release ``tb_ptw`` killed m31, and every other row kept its verdict.
+the same unit and class with ``draw.sh --replace``. ``tb_ptw`` killed m31.
+
+The shared entry search of the micro-TLB removed the line of m02, which left
+the table in the same way, and m32 was drawn in its place. In the first CI
+run after the draw m32 survived (the pending flag of a waiting page slot set
+to zero), because no case checked the epoch count of a prefetch that waits
+for the L2 with no client transaction open. The prefetch case of ``tb_utlb``
+now checks it and fails with m32 applied by hand to a copy. Every other row
+of that run kept its verdict.
 
 Continuous integration
 ----------------------
