@@ -82,10 +82,13 @@ the Debian packages it needs, ccache among them, and runs `make ci`. Its
 stages run side by side: the test build starts first, lint, elaboration and
 the proofs run beside it, and the mutants run at the lowest priority on
 copies that share a compiler cache. `make ci` prints the time of each stage,
-and `make test` the slowest runs. One clean run of `bash .ci/run` on this
-release, from a fresh clone with an empty HOME, took 25 minutes on 8 cores
-with the rumur models running beside it (stages: tests 770 s, mutants
-1,520 s, elaboration 200 s, proofs 119 s, lint 95 s). That run ended on the
+and `make test` the slowest runs. A clean run of `bash .ci/run` on this
+release, from a fresh clone on an otherwise idle 8-core machine, took 24
+minutes and passed: 224 passed, 0 failed, with `qch_stop_ring_traffic` and
+`raster_trace` failing as listed known issues, and mutants 26 killed, 2
+proved equivalent and 2 waived. Its stages took 788 s (tests), 1,433 s
+(mutants, beside the tests), 211 s (elaboration), 149 s (proofs) and 92 s
+(lint). The run before it, which took 25 minutes, ended on the newly drawn
 mutant m32 surviving, which the prefetch case of `tb_utlb` now kills.
 
 ## Measured results
