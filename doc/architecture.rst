@@ -46,8 +46,9 @@ kt_power   1      Q-Channel and the clock gates of the ports, L2, walker and
 =========  =====  ===========================================================
 
 Units talk through SystemVerilog interfaces (``kt_*_if``) whose payload types
-live in ``kt_pkg``. The top, ``kt_top``, has flat ports only and does nothing
-but connect. The RAM, clock gate and synchronizer sit behind the wrappers
+live in ``kt_pkg``. The top, ``kt_top``, has flat ports only. Besides the
+connections it holds only the Q-Channel masks of the port handshakes and the
+wake-up terms of the clock gates (see Power). The RAM, clock gate and synchronizer sit behind the wrappers
 ``kt_ram_sp``, ``kt_clock_gate`` and ``kt_sync``. In synthesis and layout
 ``kt_clock_gate`` is the ASAP7 integrated clock-gating cell
 ``ICGx1_ASAP7_75t_R``, so that clock-tree synthesis balances the gated clocks
@@ -456,7 +457,7 @@ the command either joins its bank's queue or, for ``INV_WORLD`` and
 ``INV_ALL``, goes to the bank's flush slot. The queue holds eight commands
 and shifts toward entry 0, so its head comes straight from flops. The free
 count on ``CMD_STATUS`` is eight minus the queue occupancy, minus one while a
-command of that bank sits in the entry register. kt_regs rejects a queued
+queued command (not a flush) of that bank sits in the entry register. kt_regs rejects a queued
 opcode when the count is zero, and a flush is never rejected.
 
 We keep only the fields an opcode uses (for example VMID and page number for
@@ -556,7 +557,7 @@ the checker asserts.
 
 ``idle`` is high when no command is registered, queued or in a slot, no apply
 or drain start waits in the broadcast register, no drain is open and the node
-reports ``idle``. The Q-Channel will use it.
+reports ``idle``. kt_power needs it before it accepts quiescence.
 
 Ring node
 ~~~~~~~~~

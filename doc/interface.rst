@@ -103,7 +103,7 @@ t_rdata              in     64
 t_rresp              in     2     SLVERR and DECERR end the walk with a fault
 t_rlast              in     1
 t_rvalid             in     1
-t_rready             out    1
+t_rready             out    1     High out of reset
 t_awid               out    4     0 for the secure queue, 1 for the normal queue
 t_awaddr             out    40    Address of a fault record
 t_awlen              out    8     3 (four beats, 32 bytes)
@@ -121,7 +121,7 @@ t_wready             in     1
 t_bid                in     4
 t_bresp              in     2
 t_bvalid             in     1
-t_bready             out    1
+t_bready             out    1     High out of reset
 ==================  =====  =====  ===========================================
 
 APB, ring and other ports
@@ -137,7 +137,8 @@ apb_paddr            in     12    Byte address, word aligned
 apb_pwdata           in     32
 apb_pstrb            in     4     Byte lanes of a write
 apb_pprot            in     3     [1] selects the bank: 0 secure, 1 normal
-apb_pready           out    1     High except while the ports are closed
+apb_pready           out    1     Low in reset and while the ports are
+                                  closed (see Q-Channel)
 apb_prdata           out    32
 apb_pslverr          out    1
 ring_in_req          in     1     Four-phase request from the upstream node
@@ -371,6 +372,12 @@ and dropped, then one B with BRESP = SLVERR. Nothing of a faulted request
 goes downstream. The response never waits for the fault record to be
 written.
 
+An error response keeps its place in the order of its ID, so it waits until
+no older request of that ID is outstanding downstream. The beats of an error
+read burst go out back to back. The burst starts in a cycle in which no
+downstream read burst of the port is open, and if downstream bursts stay
+interleaved for 16 cycles, it starts at the next beat boundary instead.
+
 Successful requests
 ~~~~~~~~~~~~~~~~~~~
 
@@ -419,8 +426,15 @@ Ordering and outcomes
   faulted request's SLVERR included.
 * Requests with different IDs are independent. A hit does not wait for an
   older miss of another ID, except where the write data rule below holds it.
-* W beats are accepted in client order and leave downstream in downstream AW
-  order.
+* W beats are accepted in client order into a 16-beat buffer per port and
+  leave downstream in downstream AW order. A write may go downstream ahead of
+  an older write that is still waiting for its translation only if every
+  beat from the oldest beat still held for downstream to the last beat of its
+  own burst fits in the buffer. Otherwise writes go downstream in client
+  order, which is always the case for a burst of more than 16 beats.
+* A port holds ARREADY (AWREADY) low while its pending queue of eight reads
+  (writes) is full, and while 255 reads (writes) of the port have been
+  accepted and not yet completed to the client.
 * Reads and writes of one port are independent, as in AXI4.
 * Requests from different ports, or of both worlds, to one page are
   translated independently. Which finishes first is free.
@@ -437,17 +451,17 @@ below 0x100. Each bank's registers configure its own world only. Registers
 marked *secure only* exist in the secure bank; a normal-bank access to one
 reads zero, ignores the write and returns PSLVERR. An access to an offset not
 in the map, or to an address that is not word aligned, reads zero, ignores
-the write and returns PSLVERR. A write to a read-only register is ignored
-without an error. Writes honour PSTRB, and a CMD_OP write takes a byte lane
-with a clear PSTRB bit as zero. Fields not listed read zero.
+the write and returns PSLVERR. A write to a read-only field is ignored
+without an error. A W1C flag is cleared by writing 1 to it, and a write of 0
+leaves it. Writes honour PSTRB, and a CMD_OP write takes a byte lane with a
+clear PSTRB bit as zero. Fields not listed read zero.
 
 =======  ==============  ====  ==============================================
 Offset   Name            Acc   Fields
 =======  ==============  ====  ==============================================
 0x000    ID              RO    0x4B54_0100
 0x004    CTRL            RW    [0] ENABLE, [1] PF_ENABLE, [2] FQ_ENABLE
-0x008    STATUS          RO    [0] RING_RESET: a ring reset was seen
-                               (write 1 to clear at this offset)
+0x008    STATUS          W1C   [0] RING_RESET: a ring reset was seen
 0x010    STRTAB_BASE_LO  RW    [31:5] table base bits 31:5
 0x014    STRTAB_BASE_HI  RW    [7:0] table base bits 39:32
 0x018    STRTAB_SIZE     RW    [8:0] number of streams. Values above
@@ -456,23 +470,22 @@ Offset   Name            Acc   Fields
 0x024    CMD_CTX         RW    [15:0] ASID, [29:16] VMID
 0x028    CMD_OP          WO    [3:0] opcode, [15:8] stream ID. Writing
                                queues a command from CMD_ADDR, CMD_CTX and
-                               this word
-0x02C    CMD_STATUS      RO    [3:0] free queue entries, [8] ERROR (write 1
-                               to clear at this offset)
+                               this word. Reads zero
+0x02C    CMD_STATUS      RO    [3:0] free queue entries, [8] ERROR (W1C)
 0x030    SYNC_COUNT      RO    Syncs of this bank completed, modulo 2^32
 0x040    FQ_BASE_LO      RW    [31:5] fault queue base bits 31:5
 0x044    FQ_BASE_HI      RW    [7:0] fault queue base bits 39:32
 0x048    FQ_SIZE         RW    [3:0] log2 of the queue size in records
 0x04C    FQ_PROD         RO    [15:0] producer index
 0x050    FQ_CONS         RW    [15:0] consumer index
-0x054    FQ_STATUS       RW    [0] OVERFLOW, [1] WRITE_ERROR, both write 1
-                               to clear
+0x054    FQ_STATUS       W1C   [0] OVERFLOW, [1] WRITE_ERROR
 0x100    CLOCK_GATE      RW    Secure only. [3:0] ports, [4] L2, [5] walker
                                and PWC, [6] fault writer
 0x104    QCH_CTRL        RW    Secure only. [0] ACCEPT_ENABLE
 =======  ==============  ====  ==============================================
 
-Every register resets to zero except ID.
+Every register resets to zero except ID and CMD_STATUS, whose free count
+reads 8 because both queues are empty.
 
 A set ``CLOCK_GATE`` bit lets the clock of that unit stop while the unit is
 idle. The clock restarts in the cycle in which anything arrives for the unit,

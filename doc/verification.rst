@@ -36,7 +36,6 @@ APB wait state at the exit, and that QACTIVE is high whenever one of its terms
 can be seen at the ports. Work that the ports cannot show, such as a queued
 command or a fault record, is left to the directed tests that create it.
 
-The reset, Q-Channel, test-mode and ring-collision tests are these.
 The instance clock ``clk`` is a gated copy of a free-running ``clk_free`` in
 ``tb_top``. A clock controller model beside the monitor can stop it. After an
 accept it clears the gate, so ``clk`` stops low at the next falling edge, and
@@ -442,6 +441,23 @@ must be set in that cycle. The simulation checker of kt_fault holds the same
 properties in their local form: each drop path sets ``OVERFLOW`` of the
 record's world, and no record lands on a held or writing slot.
 
+The pending-queue harness runs the write queue (the read queue is the same
+logic without the W sink) at four entries through its ``DEPTH`` parameter.
+Every input is free except for the rules its neighbours keep: a push only
+with a free entry, an issue, sink, record, retry or error start only while
+the queue offers one, one retry and one error response outstanding at a time,
+each finished with the index it was started with, and a drain only for a sunk
+write. A request leaves by issue or by the end of its error response. The
+harness counts pushes less departures and marks two requests of one ID, the
+first pushed before the second, then checks that a marked request stays
+valid until it leaves, that the second never leaves while the first is
+queued, and that the count equals the valid entries and the free count. A
+sink is not a departure. It drains the W beats of a faulted write, which may
+happen ahead of an older write of the same ID when the beats fit the buffer,
+while the error response still waits for the older write. The bound checker
+of kt_utlb states the same properties for both queues at eight entries,
+against its own numbering of the pushes.
+
 To see that the jobs can fail, we ran four of them once on copies of the RTL
 with a planted fault (deliberate test bugs, under ``build``). With a drain
 that bumps without waiting for busy units, ``kt_inv_drain`` failed after 6
@@ -611,28 +627,10 @@ properties (``a_accept_from_request`` to ``a_apb_setup_first``, with the older
 ``a_stopped_closed``), and ``kt_inv_ring_table_sva`` holds the table
 properties (``a_four_entries`` to ``a_sync_done_on_complete``). The link's
 data check is the sending-link group of ``kt_inv_ring_sva``. The three
-handshake properties of the link have no simulation counterpart. They need
-both ends of a link in RTL, which only ``tb_ring`` has, and it runs all its
-nodes on one clock, a case that ``kt_ring_link_bounded`` covers.
-The pending-queue harness runs the write queue (the read queue is the same
-logic without the W sink) at four entries through its ``DEPTH`` parameter.
-Every input is free except for the rules its neighbours keep: a push only
-with a free entry, an issue, sink, record, retry or error start only while
-the queue offers one, one retry and one error response outstanding at a time,
-each finished with the index it was started with, and a drain only for a sunk
-write. A request leaves by issue or by the end of its error response. The
-harness counts pushes less departures and marks two requests of one ID, the
-first pushed before the second, then checks that a marked request stays
-valid until it leaves, that the second never leaves while the first is
-queued, and that the count equals the valid entries and the free count. A
-sink is not a departure. It drains the W beats of a faulted write, which may
-happen ahead of an older write of the same ID when the beats fit the buffer,
-while the error response still waits for the older write. The bound checker
-of kt_utlb states the same properties for both queues at eight entries,
-against its own numbering of the pushes.
 handshake properties of the link have no bound checker. They need both ends
 of a link in RTL, which only ``tb_ring`` has, and it checks message delivery
-in the testbench, with node clocks at 1:4 and 3:1 in two of its runs.
+in the testbench instead, with node clocks at 1:4 and 3:1 in two of its
+runs.
 
 Coverage
 --------

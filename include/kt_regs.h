@@ -31,7 +31,7 @@
 #define KT_CLOCK_GATE_OFFSET     0x100u
 #define KT_QCH_CTRL_OFFSET       0x104u
 
-/* Every register resets to zero except ID */
+/* Every register resets to zero except ID, and CMD_STATUS reads 8 free entries */
 #define KT_ID_VALUE 0x4B540100u
 
 /* CTRL */
