@@ -307,7 +307,8 @@ release, and the case is in the test plan for that part.
        the cut removed are held by the context tag and the SRAM word.
      - ``inv_l2_overtakes``, ``inv_walk_accept_race``, ``inv_port_queue_race``,
        ``inv_walk_s2_change``, ``dr06_install_after_inv`` and ``rand_inv_sync``
-       (top), ``tb_l2tlb`` and ``tb_ptw``
+       (top), ``apply_hit_latency`` and ``stale_answer`` of ``tb_l2tlb``,
+       ``apply_at_accept`` and ``inv_stale`` of ``tb_ptw``
    * - DR-30
      - The instance's SYNC is out while its buffer is busy (a forwarded SYNC
        held for its drain, or ring_out blocked), and two neighbour RESETs

@@ -619,11 +619,11 @@ Q-Channel
 
 The Q-Channel lets a clock controller stop the clock of the instance.
 ``qreqn`` goes through a two-flop synchronizer, so the controller can sit in
-another clock domain, and ``qacceptn`` and ``qdeny`` come straight from
-flops. The instance answers a change of ``qreqn`` at the third rising edge of
-``clk`` after the first edge that samples the new level. For example, with
-``qreqn`` first sampled low at edge 10, the instance accepts or denies at
-edge 13.
+another clock domain, and ``qacceptn`` and ``qdeny`` come from flops, gated
+only with ``rst_n``. The instance answers a change of ``qreqn`` at the third
+rising edge of ``clk`` after the first edge that samples the new level. For
+example, with ``qreqn`` first sampled low at edge 10, the instance accepts or
+denies at edge 13.
 
 The instance accepts quiescence (QACCEPTn low) only when all of these hold in
 the cycle that ends with the answering edge:
@@ -678,14 +678,16 @@ the instance takes it as a new request and answers it as above.
 Reset
 -----
 
-From the first rising edge of ``clk`` at which ``rst_n`` is sampled low until
-``rst_n`` is high again, every VALID and READY output is low, ``ring_in_ack``,
-``ring_out_req``, both interrupts, ``qdeny`` and ``qactive`` are low and
-``qacceptn`` is high. Reset clears every cached descriptor, translation and
-walk step, every queue and every register. Buffered fault records and record
-writes in flight are lost, and ``FQ_PROD`` returns to zero. The clients, the interconnect
-side and the APB requester share the instance's reset domain and must be
-reset with it, because transactions in flight are lost.
+While ``rst_n`` is low, every VALID and READY output, both interrupts,
+``qdeny`` and ``qactive`` are low and ``qacceptn`` is high. These outputs are
+gated with ``rst_n`` itself, so they change in the same cycle as ``rst_n``.
+``ring_in_ack`` and ``ring_out_req`` come from flops and are low from the
+first rising edge of ``clk`` at which ``rst_n`` is sampled low. Reset clears
+every cached descriptor, translation and walk step, every queue and every
+register. Buffered fault records and record writes in flight are lost, and
+``FQ_PROD`` returns to zero. The clients, the interconnect side and the APB
+requester share the instance's reset domain and must be reset with it,
+because transactions in flight are lost.
 
 The ring neighbours are separate reset domains. A neighbour's reset is
 handled by the ring protocol in *Shootdown ring and sync protocol*. The ring
