@@ -294,7 +294,7 @@ kt_utlb_pipe (R)    10,281   10,152     683   Read lookup stages, counters,
                                               downstream register
 kt_utlb_resp         2,185    2,139     481   Responses and their buffers
 Port glue            1,133    1,133     186   Descriptor asks, fault record
-Total              113,323  101,061  13,745
+Total               113,323  101,061  13,745
 ==================  =======  =======  ======  ================================
 
 The cut is in the entries. Invalidation, install overlap and the prefetch

@@ -433,8 +433,9 @@ Ordering and outcomes
   own burst fits in the buffer. Otherwise writes go downstream in client
   order, which is always the case for a burst of more than 16 beats.
 * A port holds ARREADY (AWREADY) low while its pending queue of eight reads
-  (writes) is full, and while 255 reads (writes) of the port have been
-  accepted and not yet completed to the client.
+  (writes) is full, counting a request still in its lookup cycle, and while
+  255 reads (writes) of the port have been accepted and not yet completed to
+  the client.
 * Reads and writes of one port are independent, as in AXI4.
 * Requests from different ports, or of both worlds, to one page are
   translated independently. Which finishes first is free.
