@@ -20,7 +20,8 @@ record. The scoreboard checks each downstream request and client response
 against it, and checks the three invariants of the specification on every
 run.
 
-Each random test also runs as ``<name>_gated`` with every ``CLOCK_GATE`` bit
+Four tests (``rand_single``, ``rand_mixed``, ``rand_same_page`` and
+``reset_traffic``) also run as ``<name>_gated`` with every ``CLOCK_GATE`` bit
 set and the seed of ``<name>``. The testbench prints a signature of every
 output and every input handshake, cycle by cycle, with payloads taken only
 while their VALID is high, and ``make test`` fails the gated run when its
