@@ -116,7 +116,7 @@ mutant m32 surviving, which the prefetch case of `tb_utlb` now kills.
 | Four first translations of uncached streams on four ports, stages off, 250-cycle memory | within L + 32 cycles | 277 cycles, bound 283 (L = 251) | `make test` (desc_overlap) |
 | Secure-world flush with both queues full and ring traffic, normal entries kept | within 32 cycles | no secure entry used by the earliest probe, 2 cycles after the write, and no normal entry lost | `make test` (secure_flush_target, dr13_queued_flush, dr21_flush_stopped_ring) |
 | Clock on ASAP7, slow corner, before placement | 425 MHz | met, worst slack +226.2 ps (see Synthesis) | `make synth` |
-| Clock on ASAP7 after routing, slow and fast corner, setup and hold | 425 MHz, no negative slack | met in kt_regs and kt_power, worst slack +5.3 ps (hold, kt_regs, WC), other units not yet laid out (see Layout) | `make pnr` |
+| Clock on ASAP7 after routing, slow and fast corner, setup and hold | 425 MHz, no negative slack | met in kt_regs, kt_power and kt_fault, worst slack +5.3 ps (hold, kt_regs, WC), other units not yet laid out (see Layout) | `make pnr` |
 | Cells of the full-size design, with the way macros | none | 710,761 and 8 `fakeram7_128x64` | `make synth` |
 | Line, branch and cover-point coverage of the RTL | 90% of lines and branches, every cover point | lines 99.9% (1,547 of 1,549), branches 96.4% (4,674 of 4,848), cover points 124 of 126, missed (see known issues) | `make coverage` |
 | SymbiYosys proofs of the queues, drains, fault writer, Q-Channel, ring table and ring link | pass | 13 of 14 harnesses proved, the command queues also at the reduced size and the link at clock ratios up to 2 and up to 4; `kt_ring_link` proves data stability and at most one take, and fails its two listed handshake properties with free clock ratios (see known issues) | `make formal` |
@@ -324,9 +324,9 @@ counts, to bring each unit to about 30,000 cells:
 
 | Unit | Full size | Reduced size |
 |---|---|---|
-| kt_utlb | `UTLB_ENTRIES` 32, `PEND_TAGS` 8, `WBUF_BEATS` 16 | 8, 4, 4 |
+| kt_utlb | `UTLB_ENTRIES` 32, `PEND_TAGS` 8, `WBUF_BEATS` 16 | 8, 4, 8 |
 | kt_l2tlb | `L2_SUPER_ENTRIES` 64, `L2_CTX_ENTRIES` 16, way macros unchanged | 16, 4 |
-| kt_ptw | `WALK_SLOTS` 8, `PWC_S1_ENTRIES` 32, `PWC_S2_ENTRIES` 64 | 2, 8, 16 |
+| kt_ptw | `WALK_SLOTS` 8, `PWC_S1_ENTRIES` 32, `PWC_S2_ENTRIES` 64 | 4, 8, 16 |
 
 The flop arrays and their search logic are what make these units large, while
 the paths between them and the pipelines around them stay the same at fewer
@@ -558,7 +558,7 @@ Area, synthesis and layout
   or a context table that entries point into would go further and were not
   tried.
 - kt_l2tlb and kt_ptw with kt_pwc were cut by 20% and 13% in unit runs (see
-  the area part of `doc/architecture.rst`). The synthesis table above and the
+  the Area parts of "Misses" and "Walks" in the Keene-TLB architecture). The synthesis table above and the
   cell count in the results table are from the previous release, before the
   cuts of the L2, the walker and the micro-TLB and before the clock gates
   were mapped to `ICGx1_ASAP7_75t_R`. The whole-block `make synth` has not
