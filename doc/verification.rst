@@ -182,6 +182,25 @@ Test                              Stimulus and checks
                                   ``+ring_progress_bound`` messages, which it
                                   requires and ``dv/tests/tests.list`` sets to the
                                   bound of the ring protocol
+``ring_model_hungry``             Every model node follows ``turn_rule``, forwards
+                                  16 to 32 cycles late and keeps two INVs or SYNCs
+                                  waiting, while software writes 48 commands to
+                                  each bank back to back, every fourth a SYNC.
+                                  Every model message must enter within the
+                                  bound and return, and every sync must
+                                  complete. The test fails unless a model node
+                                  became hungry and the instance took a message
+                                  that carried its bit
+``ring_older_reset``              The instance is reset twice in a row. The last
+                                  model node stops with the RESET of the first
+                                  reset, and the second node with the RESET of
+                                  the second behind it. The old RESET is then
+                                  returned alone while an INV and a SYNC are
+                                  written. The instance must take it, and for
+                                  1,500 cycles send nothing of its own and no
+                                  further RESET. It must send the INV and SYNC
+                                  once the new RESET has returned, and that
+                                  sync and one after it must complete
 ================================  =================================================
 
 Every test in this table also runs the three invariants of the scoreboard
@@ -192,12 +211,23 @@ every model message.
 The model nodes carry the turn field and obey it as an instance does. A node
 that takes a message with the bit of another node yields to it, and holds its
 new messages, the test's and the flood's, until a message of that node or a
-RESET passes. The model enters its messages without waiting for free slots,
-so a model node never becomes hungry and never sets a bit, and the instance's
-yields are exercised only in ``tb_ring``. The model checks that the instance
-passes the bits on, leaves its own messages with the field zero, and sets its
-own bit only after it has forwarded four messages since its last own
-message.
+RESET passes. By default the model enters its messages without waiting for
+free slots, so a model node never becomes hungry and never sets a bit. The
+model checks that the instance passes the bits on, leaves its own messages
+with the field zero, and sets its own bit only after it has forwarded four
+messages since its last own message.
+
+A test can set ``turn_rule`` to make the model nodes ask for turns. A node
+then enters a message of the test only into an empty queue and while it
+holds fewer than four unreturned messages. While such a message waits, the
+node counts the messages it takes, and once the count reaches four and it
+yields to nobody it is hungry and sets its bit in every message it takes, as
+*Shootdown ring and sync protocol* (Turns) describes. The model fails the
+test when a node enters a message after more than 34 taken messages, the
+bound of the protocol. Its queues have no fixed size and the wait is counted
+in messages only, not in handshakes. The flood ignores ``turn_rule``. The
+instance's yields themselves are checked by the ring checker's assertion,
+not by the model.
 
 The other Q-Channel tests keep ``clk`` running while the instance is
 stopped, which the Q-Channel allows. ``qch_wake_ring_ack`` and

@@ -113,14 +113,25 @@ module tb_ring_model #(
   bit returned[int unsigned];
   int unsigned next_uid = 1;
 
-  // Turns. A model node enters its messages without waiting for free slots,
-  // so it never becomes hungry and never sets a turn bit. It passes the bits
-  // on, yields as an instance does, and holds its new messages while it
-  // yields.
+  // Turns. By default a model node enters its messages without waiting for free slots, so it
+  // never becomes hungry and never sets a turn bit. It passes the bits on, yields as an instance
+  // does, and holds its new messages while it yields.
   localparam int TURN_WAIT = 4;
   localparam int TABLE_ENTRIES = 4;
   bit [3:0] yield_to[NODES] = '{default: 4'd0};
   item_t waiting[NODES][$];
+
+  // With turn_rule set a model node enters a test message only into an empty queue and with a
+  // free table entry, counts the messages it takes while one waits, and once hungry marks what it
+  // takes. Every entry is checked against TURN_BOUND, the longest wait in taken messages that the
+  // turn rule allows.
+  localparam int TURN_BOUND = 34;
+  bit turn_rule = 1'b0;
+  int unsigned turn_count[NODES] = '{default: 0};
+  bit hungry[NODES] = '{default: 1'b0};
+  int unsigned hungry_turns[NODES] = '{default: 0};
+  int unsigned worst_turn_wait[NODES] = '{default: 0};
+  int unsigned turns_asked_of_instance = 0;
 
   // The instance as seen from its links
   int incarnation = 0;
@@ -301,11 +312,47 @@ module tb_ring_model #(
       own_return(node, item);
       return;
     end
+    if (turn_rule) begin
+      if (hungry[node]) item.message.turn[origin_of(node)] = 1'b1;
+      if (turn_eligible(node)) turn_count[node]++;
+    end
     case (item.message.kind)
       KIND_SYNC: push(node, item, pick(drain_min[node], drain_max[node]));
       KIND_RESET: take_foreign_reset(node, item);
       default: push(node, item);
     endcase
+  endfunction
+
+  function automatic bit turn_eligible(int node);
+    return waiting[node].size() != 0 && !in_reset[node] && !fenced[node] &&
+        own[node].size() < TABLE_ENTRIES;
+  endfunction
+
+  // A waiting message enters by the buffer rule, and a hungry node ignores its yields
+  function automatic void turn_enter(int node);
+    item_t item;
+    if (turn_count[node] >= TURN_WAIT && yield_to[node] == '0 && !hungry[node]) begin
+      hungry[node] = 1'b1;
+      hungry_turns[node]++;
+    end
+    if (!turn_eligible(node) || queue[node].size() != 0 || (yield_to[node] != '0 && !hungry[node]))
+      return;
+    if (turn_count[node] > worst_turn_wait[node]) worst_turn_wait[node] = turn_count[node];
+    if (turn_count[node] > TURN_BOUND) begin
+      violation($sformatf(
+                "model node %0d entered its message after %0d taken messages, past the bound of %0d",
+                origin_of(
+                    node
+                ),
+                turn_count[node],
+                TURN_BOUND
+                ));
+    end
+    item = waiting[node].pop_front();
+    own[node].push_back('{message: item.message, uid: item.uid});
+    push(node, item);
+    turn_count[node] = 0;
+    hungry[node] = 1'b0;
   endfunction
 
   function automatic bit head_ready(int node);
@@ -470,6 +517,7 @@ module tb_ring_model #(
       $display("TRACE %0d instance takes %s%s", cycle, show(message),
                droppable ? " (may drop)" : "");
     end
+    if ((message.turn & ~(4'd1 << node_id)) != '0) turns_asked_of_instance++;
     if (message.origin == node_id) begin
       returned_to_instance[message.kind]++;
       if (droppable || item.incarnation != incarnation) return;
@@ -667,6 +715,10 @@ module tb_ring_model #(
 
     // New messages of the tests enter unless the node yields
     for (int node = 0; node < NODES; node++) begin
+      if (turn_rule) begin
+        turn_enter(node);
+        continue;
+      end
       while (waiting[node].size() != 0 && !in_reset[node] && !fenced[node] &&
              yield_to[node] == '0) begin
         item_t item;
@@ -1034,6 +1086,8 @@ module tb_ring_model #(
     own[node].delete();
     waiting[node].delete();
     yield_to[node] = '0;
+    turn_count[node] = 0;
+    hungry[node] = 1'b0;
     next_seq[node] = 8'd0;
 
     // The instance may still take the message under a request cut short, or have taken the one

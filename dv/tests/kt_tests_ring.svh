@@ -1086,3 +1086,152 @@ endtask
 `KT_TEST(ring_reset_seq_skip)
 `KT_TEST(ring_flush_arrival)
 `KT_TEST(ring_local_progress)
+
+// Turns asked of the instance
+
+// Every model node follows the turn rule and keeps up to two messages waiting while software
+// writes commands to both banks back to back. The slow forwarding keeps the model queues busy,
+// so a node with a waiting message keeps taking arrivals until it becomes hungry.
+localparam int RING_HUNGRY_MESSAGES = 24;
+localparam int RING_HUNGRY_COMMANDS = 48;
+
+int unsigned ring_hungry_uids[$];
+
+task automatic ring_hungry_messages(int node);
+  for (int index = 0; index < RING_HUNGRY_MESSAGES; index++) begin
+    int unsigned uid;
+    while (ring.waiting[node].size() >= 2) @(posedge clk);
+    if (index % 4 == 3) begin
+      ring.inject_sync(node, uid);
+    end else begin
+      ring.inject_inv(node, kt_ref_sync_pkg::OP_INV_VMID, 1'($urandom), '0, '0, 14'($urandom_range(
+                      14'h1100)), '0, uid);
+    end
+    ring_hungry_uids.push_back(uid);
+  end
+endtask
+
+task automatic ring_hungry_software(bit world);
+  for (int index = 0; index < RING_HUNGRY_COMMANDS; index++) begin
+    if (index % 4 == 3) write_command(world, kt_ref_sync_pkg::OP_SYNC);
+    else random_command(world);
+  end
+endtask
+
+task automatic test_ring_model_hungry();
+  int unsigned hungry_turns;
+  ring_start();
+  setup_world(1'b0, CTRL_ENABLE);
+  setup_world(1'b1, CTRL_ENABLE);
+  ring.set_delays(16, 32, 0, 16);
+  ring.turn_rule = 1'b1;
+  ring_hungry_uids.delete();
+  fork
+    ring_hungry_messages(0);
+    ring_hungry_messages(1);
+    ring_hungry_messages(2);
+    ring_hungry_software(1'b0);
+    ring_hungry_software(1'b1);
+  join
+
+  // Every command of both sides completes
+  expect_sync_done(1'b0);
+  expect_sync_done(1'b1);
+  foreach (ring_hungry_uids[i]) begin
+    bit done;
+    ring.wait_returned(ring_hungry_uids[i], 50000, done);
+    if (!done) fail($sformatf("model message %0d did not return", i));
+  end
+  wait_ring_idle();
+
+  // The model checks each entry against the bound, so here we only show that turns were asked
+  hungry_turns = 0;
+  for (int node = 0; node < 3; node++) begin
+    $display("MEASURE ring_model_hungry_worst_wait_node%0d %0d messages bound %0d", ring.origin_of(
+             node), ring.worst_turn_wait[node], ring.TURN_BOUND);
+    $display("INFO model node %0d became hungry %0d times", ring.origin_of(node),
+             ring.hungry_turns[node]);
+    hungry_turns += ring.hungry_turns[node];
+  end
+  $display("INFO instance took %0d messages that carried a model node's turn bit",
+           ring.turns_asked_of_instance);
+  if (hungry_turns == 0) fail("no model node became hungry");
+  if (ring.turns_asked_of_instance == 0) fail("instance took no message with a model turn bit");
+endtask
+
+// An own RESET of an older generation
+
+function automatic bit ring_holds_own_reset(int node);
+  foreach (ring.queue[node][i]) begin
+    if (ring.queue[node][i].message.kind == 2'd3 && ring.queue[node][i].message.origin == node_id)
+      return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+task automatic wait_own_reset_held(int node, string what);
+  int unsigned waited;
+  waited = 0;
+  while (!ring_holds_own_reset(
+      node
+  ) && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!ring_holds_own_reset(node)) fail($sformatf("%s did not reach model node %0d", what, node));
+endtask
+
+// The instance is reset twice in a row. The last model node stops with the RESET of the first
+// reset, and the second model node stops with the RESET of the second behind it. The old RESET
+// is then returned alone while software has an INV and a SYNC waiting.
+task automatic test_ring_older_reset();
+  int unsigned resets;
+  int unsigned returned_resets;
+  int unsigned invs;
+  int unsigned syncs;
+  ring_start();
+  setup_world(1'b0, CTRL_ENABLE);
+  ring.set_delays(20, 20, 0, 16);
+
+  resets = ring.sent_by_instance[3];
+  reset_instance_keep_ring(2'b01);
+  wait_sent(3, resets + 1);
+  wait_own_reset_held(2, "RESET of the first reset");
+  ring.stop_node(2, 1'b1);
+
+  reset_instance_keep_ring(2'b01);
+  wait_sent(3, resets + 2);
+  wait_own_reset_held(1, "RESET of the second reset");
+  ring.stop_node(1, 1'b1);
+  invs  = ring.sent_by_instance[1];
+  syncs = ring.sent_by_instance[2];
+  write_command(1'b0, kt_ref_sync_pkg::OP_INV_VMID, '0, '0, 14'h0777);
+  write_command(1'b0, kt_ref_sync_pkg::OP_SYNC);
+
+  // The old RESET is taken and dropped, and the instance stays fenced
+  returned_resets = ring.returned_to_instance[3];
+  ring.stop_node(2, 1'b0);
+  for (int waited = 0; waited < 2000 && ring.returned_to_instance[3] == returned_resets; waited++)
+    @(posedge clk);
+  if (ring.returned_to_instance[3] == returned_resets)
+    fail("the old RESET did not reach the instance");
+  repeat (1500) @(posedge clk);
+  if (ring.sent_by_instance[1] != invs || ring.sent_by_instance[2] != syncs)
+    fail("instance sent its INV or SYNC after the RESET of its first reset returned");
+  if (ring.sent_by_instance[3] != resets + 2) fail("instance sent another RESET");
+  if (!ring.instance_fenced) fail("the model took the old RESET as the end of the fence");
+
+  // The new RESET ends the fence, and the commands behind it complete
+  ring.stop_node(1, 1'b0);
+  wait_unfenced();
+  wait_sent(1, invs + 1);
+  wait_sent(2, syncs + 1);
+  expect_sync_done(1'b0);
+  write_command(1'b0, kt_ref_sync_pkg::OP_INV_VMID, '0, '0, 14'h0778);
+  write_command(1'b0, kt_ref_sync_pkg::OP_SYNC);
+  expect_sync_done(1'b0);
+  wait_ring_idle();
+endtask
+
+`KT_TEST(ring_model_hungry)
+`KT_TEST(ring_older_reset)
