@@ -183,9 +183,10 @@ Test                              Stimulus and checks
                                   requires and ``dv/tests/tests.list`` sets to the
                                   bound of the ring protocol
 ``ring_model_hungry``             Every model node follows ``turn_rule``, forwards
-                                  16 to 32 cycles late and keeps two INVs or SYNCs
-                                  waiting, while software writes 48 commands to
-                                  each bank back to back, every fourth a SYNC.
+                                  16 to 32 cycles late and keeps up to two of its
+                                  24 INVs and SYNCs waiting, while software writes
+                                  48 commands to each bank back to back, every
+                                  fourth a SYNC.
                                   Every model message must enter within the
                                   bound and return, and every sync must
                                   complete. The test fails unless a model node
@@ -224,10 +225,12 @@ node counts the messages it takes, and once the count reaches four and it
 yields to nobody it is hungry and sets its bit in every message it takes, as
 *Shootdown ring and sync protocol* (Turns) describes. The model fails the
 test when a node enters a message after more than 34 taken messages, the
-bound of the protocol. Its queues have no fixed size and the wait is counted
-in messages only, not in handshakes. The flood ignores ``turn_rule``. The
-instance's yields themselves are checked by the ring checker's assertion,
-not by the model.
+bound of the protocol. ``ring_model_hungry`` prints the longest wait of any
+model node, which was 16 messages with ``make test TESTS="ring_model_hungry
+ring_older_reset"``. The model's queues have no fixed size and the wait is
+counted in messages only, not in handshakes. The flood ignores
+``turn_rule``. The instance's yields themselves are checked by the ring
+checker's assertion, not by the model.
 
 The other Q-Channel tests keep ``clk`` running while the instance is
 stopped, which the Q-Channel allows. ``qch_wake_ring_ack`` and
@@ -842,14 +845,21 @@ merged by ``verilator_coverage`` from one run of each unit testbench.
 A full ``make test`` and ``make coverage`` of the merged tree, with the two
 turn points that the turn rule added, reported 124 of 126 cover points, 99.9%
 of lines (1,547 of 1,549) and 96.4% of branches (4,674 of 4,848). Both misses
-are points of ``kt_inv_ring_sva`` in the instance under ``tb_top``, and both
-are hit by the two instances of ``tb_ring``. ``c_older_reset_dropped`` was
-the fifth miss named above: an own RESET of an older generation returns
-after a second reset of the instance, and no top-level test resets the
-instance twice while its RESET is on the ring. ``c_command_yields`` needs a
-hungry neighbour, and the top-level ring model never becomes hungry. Both
-stay in the test plan, and each needs a top-level test (or a ring model that
-asks for turns) to close it.
+were points of ``kt_inv_ring_sva`` in the instance under ``tb_top``, which the
+two instances of ``tb_ring`` hit. ``c_older_reset_dropped`` was the fifth miss
+named above. It needs an own RESET of an older generation that returns after
+a second reset of the instance, and no top-level test reset the instance
+twice while its RESET was on the ring. ``c_command_yields`` needs a hungry
+neighbour, and the top-level ring model never became hungry.
+
+Two top-level tests now reach them. In ``ring_model_hungry`` the model nodes
+follow ``turn_rule``, so they become hungry and the instance must yield to
+them, and ``ring_older_reset`` returns the RESET of the first of two resets
+during the fence of the second. With ``make test TESTS="ring_model_hungry
+ring_older_reset"`` followed by ``make coverage``, the instance under
+``tb_top`` hit ``c_command_yields`` 980 times and ``c_older_reset_dropped``
+once. We have not run a full ``make test`` and ``make coverage`` since these
+tests were added, so the total over all 126 points is not measured yet.
 
 Mutants
 -------

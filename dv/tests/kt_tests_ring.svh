@@ -1120,6 +1120,7 @@ endtask
 
 task automatic test_ring_model_hungry();
   int unsigned hungry_turns;
+  int unsigned worst;
   ring_start();
   setup_world(1'b0, CTRL_ENABLE);
   setup_world(1'b1, CTRL_ENABLE);
@@ -1146,13 +1147,14 @@ task automatic test_ring_model_hungry();
 
   // The model checks each entry against the bound, so here we only show that turns were asked
   hungry_turns = 0;
+  worst = 0;
   for (int node = 0; node < 3; node++) begin
-    $display("MEASURE ring_model_hungry_worst_wait_node%0d %0d messages bound %0d", ring.origin_of(
-             node), ring.worst_turn_wait[node], ring.TURN_BOUND);
-    $display("INFO model node %0d became hungry %0d times", ring.origin_of(node),
-             ring.hungry_turns[node]);
+    $display("INFO model node %0d became hungry %0d times and waited at most %0d messages",
+             ring.origin_of(node), ring.hungry_turns[node], ring.worst_turn_wait[node]);
     hungry_turns += ring.hungry_turns[node];
+    if (ring.worst_turn_wait[node] > worst) worst = ring.worst_turn_wait[node];
   end
+  $display("MEASURE ring_model_hungry_worst_wait %0d messages bound %0d", worst, ring.TURN_BOUND);
   $display("INFO instance took %0d messages that carried a model node's turn bit",
            ring.turns_asked_of_instance);
   if (hungry_turns == 0) fail("no model node became hungry");
