@@ -282,7 +282,8 @@ ORFS = YOSYS_MAX_THREADS=$(SYNTH_THREADS) $(MAKE) -j1 -C $(SYNTH_DIR) -f $(FLOW_
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYNTH_DIR) KT_F=$(CURDIR)/$(KT_F) \
   KT_TOP=$(SYNTH_TOP)
 
-# The way macros sit in the L2, so only kt_top and kt_l2tlb have them
+# The way macros sit in the L2 and the clock gates in kt_power, so only the
+# full design and those units have them
 synth:
 	@test -n "$${FLOW_HOME:-}" || { echo "SYNTH FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
@@ -293,6 +294,7 @@ synth:
 	  { echo "SYNTH no hierarchy section in synth_stat.txt"; exit 1; }
 	@status=0; cd $(SYNTH_DIR) && LIB_FILES="$$(cat lib_files.txt)" TOP=$(SYNTH_TOP) \
 	  MACROS=$(if $(filter kt_top kt_l2tlb,$(SYNTH_TOP)),8,0) \
+	  CLOCK_GATES=$(if $(filter kt_top kt_power,$(SYNTH_TOP)),7,0) \
 	  NETLIST=$(CURDIR)/$(SYNTH_RESULTS)/1_2_yosys.v SDC=$(CURDIR)/$(SYNTH_SDC) \
 	  sta -no_init -no_splash -exit $(CURDIR)/syn/timing.tcl > timing.txt 2>&1 || status=$$?; \
 	if grep -q 'design hierarchy' cells.txt; then \

@@ -21,6 +21,18 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE =
 
+# Units that are laid out or budgeted alone stay modules of their own in the
+# full design, even below the keep size, so that make budgets finds their
+# ports by name. The slang front end names each module after its first
+# instance, and Yosys stops on a name it does not find, so the list applies
+# to the full design only.
+ifeq ($(KT_TOP),kt_top)
+  export SYNTH_KEEP_MODULES = kt_regs$$kt_top.u_regs kt_power$$kt_top.u_power \
+    kt_fault$$kt_top.u_fault kt_inv$$kt_top.u_inv kt_inv_ring$$kt_top.u_ring \
+    kt_ctx$$kt_top.u_ctx kt_ptw$$kt_top.u_ptw kt_l2tlb$$kt_top.u_l2tlb \
+    $(foreach port,0 1 2 3,kt_utlb$$kt_top.g_port[$(port)].u_utlb)
+endif
+
 # A unit synthesized alone has interface ports, which become flat ports
 export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 

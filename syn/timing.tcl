@@ -4,6 +4,8 @@ set top kt_top
 if {[info exists ::env(TOP)]} { set top $::env(TOP) }
 set expected_macros 8
 if {[info exists ::env(MACROS)]} { set expected_macros $::env(MACROS) }
+set expected_gates 7
+if {[info exists ::env(CLOCK_GATES)]} { set expected_gates $::env(CLOCK_GATES) }
 
 read_verilog $::env(NETLIST)
 link_design $top
@@ -56,6 +58,15 @@ puts "SYNTH check_setup clean: one clock, no loop, every endpoint constrained ex
 # The L2 holds two banks of four way macros
 set macros [llength [get_cells -hierarchical -quiet -filter "ref_name == fakeram7_128x64"]]
 puts "SYNTH macros fakeram7_128x64: $macros ($expected_macros expected)"
+
+# kt_power's clock gates are ASAP7 clock-gating cells, and nothing else may be a latch
+set gates [llength [get_cells -hierarchical -quiet -filter "ref_name =~ ICGx*_ASAP7_75t_R"]]
+set latches {}
+foreach cell [all_registers -cells -level_sensitive] {
+  if {![string match ICGx* [get_property $cell ref_name]]} { lappend latches [get_full_name $cell] }
+}
+puts "SYNTH clock gates ICGx*_ASAP7_75t_R: $gates ($expected_gates expected), other latches:\
+  [llength $latches] [lrange $latches 0 9]"
 
 # Worst endpoint per unit instance, keyed by the path up to the first u_ instance
 # (u_l2tlb, g_port[2].u_utlb)
@@ -118,6 +129,10 @@ set tns [sta::total_negative_slack -max]
 puts [format "SYNTH WNS %.1f ps, TNS %.1f ps" $wns $tns]
 if {$macros != $expected_macros} {
   puts "SYNTH failed: $macros way macros instead of $expected_macros"
+  exit 1
+}
+if {$gates != $expected_gates || [llength $latches]} {
+  puts "SYNTH failed: $gates clock gates instead of $expected_gates, or a latch"
   exit 1
 }
 if {$wns < 0} {
