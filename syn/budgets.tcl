@@ -7,44 +7,31 @@ set top kt_top
 set wire_margin 150
 
 # Layout units and their instances in the full design. The micro-TLB gets the
-# worst of its four instances, and kt_inv is laid out with its ring node.
-#
-# Yosys flattens a module below its keep size into its parent, which leaves
-# kt_power, kt_inv and the micro-TLB's own logic in the top level. A port of
-# such an instance is then found through the net that the top level names
-# after it, or through the pin of the kept unit at its other end. Each pair
-# after the instance maps the start of a port name to the start of that net or
-# pin name.
+# worst of its four instances, and kt_inv is laid out with its ring node. Every
+# instance is a module of its own in the netlist (SYNTH_KEEP_MODULES in
+# syn/config.mk), so its pins carry the unit's port names.
 set units {
-  kt_regs     {{u_regs}}
-  kt_power    {{u_power power. u_regs/power. apb_select apb.psel apb_enable apb.penable
-    ctx_idle u_ctx/idle}}
-  kt_fault    {{u_fault}}
-  kt_inv_node {{u_inv cmd. u_regs/cmd. l2. u_l2tlb/inv. ptw. u_ptw/inv. ctx. u_ctx/inv.
-    ports[ inv_port[ idle inv_idle} {u_ring}}
-  kt_ctx      {{u_ctx}}
-  kt_ptw      {{u_ptw}}
-  kt_l2tlb    {{u_l2tlb}}
-  kt_utlb     {
-    {g_port[0].u_utlb client. client[0]. down. down[0]. ctx. ctx[0]. l2. l2_req[0].
-      inv. inv_port[0]. fault. fault_source[0]. idle port_idle[0]}
-    {g_port[1].u_utlb client. client[1]. down. down[1]. ctx. ctx[1]. l2. l2_req[1].
-      inv. inv_port[1]. fault. fault_source[1]. idle port_idle[1]}
-    {g_port[2].u_utlb client. client[2]. down. down[2]. ctx. ctx[2]. l2. l2_req[2].
-      inv. inv_port[2]. fault. fault_source[2]. idle port_idle[2]}
-    {g_port[3].u_utlb client. client[3]. down. down[3]. ctx. ctx[3]. l2. l2_req[3].
-      inv. inv_port[3]. fault. fault_source[3]. idle port_idle[3]}
-  }
+  kt_regs     {u_regs}
+  kt_power    {u_power}
+  kt_fault    {u_fault}
+  kt_inv_node {u_inv u_ring}
+  kt_ctx      {u_ctx}
+  kt_ptw      {u_ptw}
+  kt_l2tlb    {u_l2tlb}
+  kt_utlb     {g_port[0].u_utlb g_port[1].u_utlb g_port[2].u_utlb g_port[3].u_utlb}
 }
 
-# Clock ports take no data budget, the reset's budget is written by hand in
-# the SDC, and the node_id strap is not timed
-set skipped_ports {clk gated_clk rst_n node_id}
+# Clock ports take no data budget, and the node_id strap is not timed
+set skipped_ports {clk gated_clk node_id}
 
 # Corners: setup at the slow one, hold at the fast one
 define_corners WC BC
 foreach lib $::env(WC_LIB_FILES) { read_liberty -corner WC $lib }
 foreach lib $::env(BC_LIB_FILES) { read_liberty -corner BC $lib }
+# The reset is timed here as in a layout run, so that each unit's rst_n gets
+# its arrival from the full design and the paths that it starts through the
+# units (rst_n to kt_fault's idle and on into kt_power) are checked for fit.
+set ::env(KT_TIME_RESET) 1
 read_verilog $::env(NETLIST)
 link_design $top
 read_sdc $::env(SDC)
@@ -84,85 +71,113 @@ proc leaf_pins {net} {
   return $leaves
 }
 
-proc inside {name prefixes} {
-  foreach prefix $prefixes {
-    if {[string first "$prefix/" $name] == 0 || [string first "$prefix." $name] == 0} {
-      return 1
-    }
+proc inside {name instances} {
+  foreach instance $instances {
+    if {[string first "$instance/" $name] == 0} { return 1 }
   }
   return 0
 }
 
-# Nets of one port, bit by bit, through the pins of the kept instances or else
-# by the names of the top-level nets of the flattened ones. A pattern matches
-# the brackets of a name literally only when escaped, while a bus name alone
-# matches all of its bits.
-proc port_nets {port instances} {
-  set nets {}
+# Pins of one port, bit by bit, on the unit's instances. A pattern matches the
+# brackets of a name literally only when escaped, while a bus name alone
+# matches all of its bits. A net that reaches several instances (rst_n) is
+# taken once.
+proc port_pins {port instances} {
+  set pins [dict create]
   foreach instance $instances {
-    foreach pin [get_pins -quiet [escape [lindex $instance 0]/$port]] {
+    foreach pin [get_pins -quiet [escape $instance/$port]] {
       set net [get_nets -quiet -of_objects $pin]
-      if {$net ni {"" NULL}} { lappend nets $net }
+      if {$net ni {"" NULL}} { dict set pins [get_full_name $net] $pin }
     }
   }
-  if {[llength $nets]} { return $nets }
+  return [dict values $pins]
+}
 
-  foreach instance $instances {
-    set renames [lassign $instance prefix]
-    if {[get_cells -quiet [escape $prefix]] ne ""} { continue }
-    set name $port
-    foreach {from to} $renames {
-      if {[string first $from $port] == 0} {
-        set name $to[string range $port [string length $from] end]
-        break
+# Loads of an output pin of the unit, outside the unit. We walk the hierarchy
+# from the pin's outer net and never enter the unit, because a feed-through in
+# the unit (rst_n to the table port's b_ready in kt_fault) would otherwise
+# join the output to every load of its input.
+proc outside_loads {pin instances} {
+  set loads {}
+  set visited {}
+  set queue [list [get_nets -of_objects $pin]]
+  while {[llength $queue]} {
+    set queue [lassign $queue net]
+    if {$net in {"" NULL} || [get_full_name $net] in $visited} { continue }
+    lappend visited [get_full_name $net]
+    set iterator [$net pin_iterator]
+    while {[$iterator has_next]} {
+      set load [$iterator next]
+      if {[inside [get_full_name $load] $instances]} { continue }
+      if {[get_property $load is_hierarchical]} {
+        set term [$load term]
+        if {$term ni {"" NULL}} { lappend queue [$term net] }
+      } elseif {[get_property $load direction] eq "input"} {
+        lappend loads $load
       }
     }
-    if {[string first "/" $name] >= 0} {
-      foreach pin [get_pins -quiet [escape $name]] {
-        set net [get_nets -quiet -of_objects $pin]
-        if {$net ni {"" NULL}} { lappend nets $net }
+    $iterator finish
+    set iterator [$net term_iterator]
+    while {[$iterator has_next]} {
+      set outer [[$iterator next] pin]
+      if {[string first "/" [get_full_name $outer]] < 0} {
+        if {[get_property $outer direction] eq "output"} { lappend loads $outer }
+      } elseif {![inside [get_full_name $outer] $instances]} {
+        set parent [get_nets -quiet -of_objects $outer]
+        if {$parent ni {"" NULL}} { lappend queue $parent }
       }
-      continue
     }
-    set found [get_nets -quiet [escape $name]]
-    if {![llength $found]} { set found [get_nets -quiet "[escape $name]\\\[*\\\]"] }
-    if {![llength $found]} { set found [get_nets -quiet "[escape $name]\[*\]"] }
-    lappend nets {*}$found
+    $iterator finish
   }
-  return $nets
+  return $loads
 }
 
 # Arrival and required times of every port bit
 set rows {}
 set missing {}
 foreach {unit instances} $units {
-  set prefixes {}
-  foreach instance $instances { lappend prefixes [lindex $instance 0] }
+  foreach instance $instances {
+    if {[get_cells -quiet [escape $instance]] eq ""} {
+      error "BUDGET $instance of $unit is not a module of its own in $::env(NETLIST)"
+    }
+  }
   set channel [open $::env(PORT_DIR)/$unit.ports r]
   set port_list [read $channel]
   close $channel
   foreach {direction port} $port_list {
     if {$port in $skipped_ports} { continue }
-    set nets [port_nets $port $instances]
-    if {![llength $nets]} {
-      lappend missing [list $unit $direction $port "no net found in the full design"]
+    set pins [port_pins $port $instances]
+    if {![llength $pins]} {
+      lappend missing [list $unit $direction $port "no connected pin in the full design"]
       continue
     }
-    foreach net $nets {
+    foreach pin $pins {
       set drivers {}
       set loads {}
-      foreach pin [leaf_pins $net] {
-        set name [get_full_name $pin]
+      foreach leaf [leaf_pins [get_nets -of_objects $pin]] {
+        set name [get_full_name $leaf]
         set is_port [expr {[string first "/" $name] < 0}]
-        set pin_direction [get_property $pin direction]
-        if {$is_port ? $pin_direction eq "input" : $pin_direction eq "output"} {
-          lappend drivers $pin
-        } elseif {$direction eq "input" || $is_port || ![inside $name $prefixes]} {
-          lappend loads $pin
+        set leaf_direction [get_property $leaf direction]
+        if {$is_port ? $leaf_direction eq "input" : $leaf_direction eq "output"} {
+          lappend drivers $leaf
+        } elseif {$direction eq "input" && [inside $name $instances]} {
+          # An input's room is the unit's own, because a net such as rst_n
+          # also reaches every other unit
+          lappend loads $leaf
         }
       }
-      if {[llength $drivers] != 1} {
+      if {$direction eq "output"} { set loads [outside_loads $pin $instances] }
+      if {![llength $drivers]} {
+        lappend missing [list $unit $direction $port "constant, no driving cell"]
+        continue
+      }
+      if {[llength $drivers] > 1} {
         lappend missing [list $unit $direction $port "[llength $drivers] drivers"]
+        continue
+      }
+      if {![llength $loads]} {
+        lappend missing [list $unit $direction $port \
+          [expr {$direction eq "input" ? "not read in the unit" : "not read outside the unit"}]]
         continue
       }
       set driver [lindex $drivers 0]
@@ -180,8 +195,13 @@ foreach {unit instances} $units {
           set hold_required $hold
         }
       }
-      if {$arrival_late eq "" || $setup_required eq ""} {
-        lappend missing [list $unit $direction $port "no timed path"]
+      if {$arrival_late eq ""} {
+        lappend missing [list $unit $direction $port \
+          "no arrival at its driver, which is a tie cell or an untimed start"]
+        continue
+      }
+      if {$setup_required eq ""} {
+        lappend missing [list $unit $direction $port "no timed path from the port"]
         continue
       }
       lappend rows [list $unit $direction $port $arrival_late $arrival_early \
@@ -231,9 +251,9 @@ foreach key [lsort [dict keys $groups]] {
     [expr {$room < 0 ? "over by [format %.1f [expr {-$room}]] ps (worst bit slack [format %.1f $slack])" : "fits"}]]
   lappend budget_lines [format "  {%s %s %s %.0f %.0f}" $unit $direction $group $max_delay $min_delay]
 }
-# A group none of whose bits has a timed path, because its nets are unloaded,
-# constant or named otherwise in the flattened top level, keeps the flat share
-# of a client port
+# A group none of whose bits has a timed path, because its nets are unread,
+# constant or not found in the full design, keeps the flat share of a client
+# port
 set flat {}
 foreach entry $missing {
   lassign $entry unit direction group reason

@@ -55,218 +55,327 @@ proc apply_unit_budgets {design budgets period reference} {
 # Written by syn/budgets.tcl through make budgets, from the make synth netlist of kt_top.
 # Unit, direction, port group, maximum and minimum delay in ps.
 set unit_budgets {
-  {kt_ctx input cfg.world 283 44}
-  {kt_ctx input desc.req_ready 357 63}
-  {kt_ctx input desc.rsp 656 71}
-  {kt_ctx input desc.rsp_valid 291 62}
-  {kt_ctx input inv.apply 358 81}
-  {kt_ctx input inv.cmd 335 44}
-  {kt_ctx input inv.epoch 307 63}
+  {kt_ctx input cfg.world 276 44}
+  {kt_ctx input desc.req_ready 1016 63}
+  {kt_ctx input desc.rsp 1278 71}
+  {kt_ctx input desc.rsp_valid 1035 61}
+  {kt_ctx input inv.apply 991 61}
+  {kt_ctx input inv.cmd 263 47}
+  {kt_ctx input inv.epoch 265 49}
+  {kt_ctx input rst_n 855 118}
   {kt_ctx input ports[0].miss_sid 258 44}
-  {kt_ctx input ports[0].miss_valid 287 60}
+  {kt_ctx input ports[0].miss_valid 1240 60}
   {kt_ctx input ports[0].miss_world 250 44}
   {kt_ctx input ports[1].miss_sid 258 46}
-  {kt_ctx input ports[1].miss_valid 284 59}
+  {kt_ctx input ports[1].miss_valid 1133 58}
   {kt_ctx input ports[1].miss_world 253 45}
   {kt_ctx input ports[2].miss_sid 258 46}
-  {kt_ctx input ports[2].miss_valid 287 61}
+  {kt_ctx input ports[2].miss_valid 1182 59}
   {kt_ctx input ports[2].miss_world 250 44}
   {kt_ctx input ports[3].miss_sid 257 46}
-  {kt_ctx input ports[3].miss_valid 285 60}
+  {kt_ctx input ports[3].miss_valid 1192 58}
   {kt_ctx input ports[3].miss_world 257 46}
-  {kt_ctx output desc.req 135 19}
-  {kt_ctx output desc.req_valid 1333 27}
-  {kt_ctx output idle 1065 51}
-  {kt_ctx output inv.pending 280 56}
-  {kt_ctx output ports[0].desc_fill_valid 1355 28}
-  {kt_ctx output ports[0].desc_fill 1337 18}
-  {kt_ctx output ports[0].entries 503 63}
-  {kt_ctx output ports[0].miss_ready 443 24}
-  {kt_ctx output ports[1].desc_fill_valid 1348 25}
-  {kt_ctx output ports[1].desc_fill 1342 19}
-  {kt_ctx output ports[1].entries 501 63}
-  {kt_ctx output ports[1].miss_ready 397 24}
-  {kt_ctx output ports[2].desc_fill_valid 1353 27}
-  {kt_ctx output ports[2].desc_fill 1339 19}
-  {kt_ctx output ports[2].entries 501 63}
-  {kt_ctx output ports[2].miss_ready 369 22}
-  {kt_ctx output ports[3].desc_fill_valid 1354 27}
-  {kt_ctx output ports[3].desc_fill 1385 19}
-  {kt_ctx output ports[3].entries 501 63}
-  {kt_ctx output ports[3].miss_ready 407 13}
-  {kt_fault input cfg.world 283 44}
-  {kt_fault input fq.cons 257 45}
+  {kt_ctx output desc.req 158 19}
+  {kt_ctx output desc.req_valid 292 24}
+  {kt_ctx output idle 1101 49}
+  {kt_ctx output inv.pending 321 53}
+  {kt_ctx output ports[0].desc_fill_valid 1258 36}
+  {kt_ctx output ports[0].desc_fill 1328 22}
+  {kt_ctx output ports[0].entries 513 66}
+  {kt_ctx output ports[0].miss_ready 362 26}
+  {kt_ctx output ports[1].desc_fill_valid 1201 35}
+  {kt_ctx output ports[1].desc_fill 1292 19}
+  {kt_ctx output ports[1].entries 471 62}
+  {kt_ctx output ports[1].miss_ready 386 26}
+  {kt_ctx output ports[2].desc_fill_valid 1014 35}
+  {kt_ctx output ports[2].desc_fill 1168 22}
+  {kt_ctx output ports[2].entries 487 65}
+  {kt_ctx output ports[2].miss_ready 351 25}
+  {kt_ctx output ports[3].desc_fill_valid 1067 36}
+  {kt_ctx output ports[3].desc_fill 1166 23}
+  {kt_ctx output ports[3].entries 470 65}
+  {kt_ctx output ports[3].miss_ready 327 26}
+  {kt_fault input cfg.world 261 44}
+  {kt_fault input fq.cons 256 45}
+  {kt_fault input rst_n 855 118}
   {kt_fault input table_port.aw_ready 855 118}
   {kt_fault input table_port.b_id 855 118}
   {kt_fault input table_port.b_resp 855 118}
   {kt_fault input table_port.b_valid 855 118}
   {kt_fault input table_port.w_ready 855 118}
-  {kt_fault input sources[0].record 256 44}
-  {kt_fault input sources[0].valid 283 58}
-  {kt_fault input sources[1].record 256 44}
-  {kt_fault input sources[1].valid 280 57}
-  {kt_fault input sources[2].record 256 44}
-  {kt_fault input sources[2].valid 285 59}
-  {kt_fault input sources[3].record 256 44}
-  {kt_fault input sources[3].valid 280 57}
+  {kt_fault input sources[0].record 256 45}
+  {kt_fault input sources[0].valid 1182 57}
+  {kt_fault input sources[1].record 256 45}
+  {kt_fault input sources[1].valid 1137 58}
+  {kt_fault input sources[2].record 256 45}
+  {kt_fault input sources[2].valid 1182 58}
+  {kt_fault input sources[3].record 255 44}
+  {kt_fault input sources[3].valid 1192 57}
   {kt_fault input sources[4].record 255 45}
-  {kt_fault input sources[4].valid 284 58}
+  {kt_fault input sources[4].valid 1031 58}
   {kt_fault output fq.overflow_set 49 8}
-  {kt_fault output fq.prod 376 34}
+  {kt_fault output fq.prod 362 36}
   {kt_fault output fq.write_error_set 49 8}
-  {kt_fault output idle 1410 46}
+  {kt_fault output idle 1116 18}
   {kt_fault output irq_normal 940 118}
   {kt_fault output irq_secure 940 118}
   {kt_fault output table_port.aw_addr 705 118}
   {kt_fault output table_port.aw_id 705 118}
   {kt_fault output table_port.aw_prot 705 118}
   {kt_fault output table_port.aw_valid 705 118}
+  {kt_fault output table_port.b_ready 705 118}
   {kt_fault output table_port.w_data 705 118}
   {kt_fault output table_port.w_last 705 118}
   {kt_fault output table_port.w_valid 705 118}
-  {kt_inv_node input cmd.cmd 1423 57}
-  {kt_inv_node input cmd.valid 1450 96}
-  {kt_inv_node input ctx.pending 426 63}
+  {kt_inv_node input cmd.cmd 1358 58}
+  {kt_inv_node input cmd.valid 1446 121}
+  {kt_inv_node input ctx.pending 425 63}
   {kt_inv_node input l2.busy 256 46}
-  {kt_inv_node input l2.pending 508 72}
-  {kt_inv_node input ptw.pending 684 72}
+  {kt_inv_node input l2.pending 569 72}
+  {kt_inv_node input ptw.pending 543 70}
   {kt_inv_node input ring_in_data 1090 118}
-  {kt_inv_node input ring_in_req 1114 98}
+  {kt_inv_node input ring_in_req 1114 94}
   {kt_inv_node input ring_out_ack 1090 118}
-  {kt_inv_node output cmd.free 486 52}
-  {kt_inv_node output cmd.ring_reset 171 19}
-  {kt_inv_node output cmd.sync_done 455 23}
-  {kt_inv_node output ctx.apply 1569 23}
-  {kt_inv_node output ctx.cmd 1613 17}
-  {kt_inv_node output ctx.epoch 685 15}
-  {kt_inv_node output l2.apply 1569 23}
-  {kt_inv_node output l2.cmd 1613 17}
-  {kt_inv_node output l2.epoch 685 15}
-  {kt_inv_node output ptw.apply 1569 23}
-  {kt_inv_node output ptw.cmd 1613 17}
-  {kt_inv_node output ptw.epoch 685 15}
+  {kt_inv_node input rst_n 855 118}
+  {kt_inv_node input ports[0].pending 1237 81}
+  {kt_inv_node input ports[1].pending 1138 71}
+  {kt_inv_node input ports[2].pending 1185 81}
+  {kt_inv_node input ports[3].pending 1198 70}
+  {kt_inv_node output cmd.free 466 36}
+  {kt_inv_node output cmd.ring_reset 116 19}
+  {kt_inv_node output cmd.sync_done 470 23}
+  {kt_inv_node output ctx.apply 1371 46}
+  {kt_inv_node output ctx.cmd 1417 61}
+  {kt_inv_node output ctx.epoch 103 21}
+  {kt_inv_node output idle 1100 48}
+  {kt_inv_node output l2.apply 1338 34}
+  {kt_inv_node output l2.cmd 1361 -7}
+  {kt_inv_node output l2.epoch 202 32}
+  {kt_inv_node output ptw.apply 688 24}
+  {kt_inv_node output ptw.cmd 755 -7}
+  {kt_inv_node output ptw.epoch 125 19}
   {kt_inv_node output ring_in_ack 940 118}
   {kt_inv_node output ring_out_data 940 118}
   {kt_inv_node output ring_out_req 940 118}
-  {kt_l2tlb input inv.apply 358 81}
-  {kt_l2tlb input inv.cmd 335 44}
-  {kt_l2tlb input inv.epoch 307 63}
-  {kt_l2tlb input walk.req_ready 1197 92}
-  {kt_l2tlb input walk.rsp 868 72}
-  {kt_l2tlb input walk.rsp_valid 504 108}
-  {kt_l2tlb input ports[0].req_valid 296 64}
-  {kt_l2tlb input ports[0].req 257 44}
-  {kt_l2tlb input ports[1].req_valid 289 62}
-  {kt_l2tlb input ports[1].req 260 44}
-  {kt_l2tlb input ports[2].req_valid 292 62}
+  {kt_inv_node output ports[0].apply 1293 38}
+  {kt_inv_node output ports[0].cmd 1369 63}
+  {kt_inv_node output ports[0].epoch 662 68}
+  {kt_inv_node output ports[1].apply 1252 38}
+  {kt_inv_node output ports[1].cmd 1336 46}
+  {kt_inv_node output ports[1].epoch 841 68}
+  {kt_inv_node output ports[2].apply 1203 39}
+  {kt_inv_node output ports[2].cmd 1286 60}
+  {kt_inv_node output ports[2].epoch 713 77}
+  {kt_inv_node output ports[3].apply 1170 39}
+  {kt_inv_node output ports[3].cmd 1241 59}
+  {kt_inv_node output ports[3].epoch 838 105}
+  {kt_l2tlb input inv.apply 1025 76}
+  {kt_l2tlb input inv.cmd 306 59}
+  {kt_l2tlb input inv.epoch 310 68}
+  {kt_l2tlb input rst_n 855 118}
+  {kt_l2tlb input walk.req_ready 1362 82}
+  {kt_l2tlb input walk.rsp 1303 75}
+  {kt_l2tlb input walk.rsp_valid 963 84}
+  {kt_l2tlb input ports[0].req_valid 1243 62}
+  {kt_l2tlb input ports[0].req 255 44}
+  {kt_l2tlb input ports[1].req_valid 1135 59}
+  {kt_l2tlb input ports[1].req 256 44}
+  {kt_l2tlb input ports[2].req_valid 1184 60}
   {kt_l2tlb input ports[2].req 256 44}
-  {kt_l2tlb input ports[3].req_valid 296 63}
-  {kt_l2tlb input ports[3].req 256 44}
-  {kt_l2tlb output idle 1306 20}
-  {kt_l2tlb output inv.busy 242 29}
-  {kt_l2tlb output inv.pending 277 55}
-  {kt_l2tlb output walk.req 852 8}
-  {kt_l2tlb output walk.req_valid 1329 27}
-  {kt_l2tlb output walk.rsp_ready 239 9}
-  {kt_l2tlb output ports[0].fill_valid 1406 29}
-  {kt_l2tlb output ports[0].fill 1507 10}
-  {kt_l2tlb output ports[0].req_ready 588 52}
-  {kt_l2tlb output ports[1].fill_valid 1358 29}
-  {kt_l2tlb output ports[1].fill 1452 12}
-  {kt_l2tlb output ports[1].req_ready 588 52}
-  {kt_l2tlb output ports[2].fill_valid 1420 30}
-  {kt_l2tlb output ports[2].fill 1528 12}
-  {kt_l2tlb output ports[2].req_ready 591 54}
-  {kt_l2tlb output ports[3].fill_valid 1354 27}
-  {kt_l2tlb output ports[3].fill 1274 12}
-  {kt_l2tlb output ports[3].req_ready 661 19}
+  {kt_l2tlb input ports[3].req_valid 1194 59}
+  {kt_l2tlb input ports[3].req 253 44}
+  {kt_l2tlb output idle 1114 17}
+  {kt_l2tlb output inv.busy 205 30}
+  {kt_l2tlb output inv.pending 263 42}
+  {kt_l2tlb output walk.req 792 9}
+  {kt_l2tlb output walk.req_valid 467 23}
+  {kt_l2tlb output walk.rsp_ready 222 12}
+  {kt_l2tlb output ports[0].fill_valid 1298 37}
+  {kt_l2tlb output ports[0].fill 1238 16}
+  {kt_l2tlb output ports[0].req_ready 626 38}
+  {kt_l2tlb output ports[1].fill_valid 1279 37}
+  {kt_l2tlb output ports[1].fill 1202 17}
+  {kt_l2tlb output ports[1].req_ready 612 34}
+  {kt_l2tlb output ports[2].fill_valid 1246 36}
+  {kt_l2tlb output ports[2].fill 1186 16}
+  {kt_l2tlb output ports[2].req_ready 524 39}
+  {kt_l2tlb output ports[3].fill_valid 1200 38}
+  {kt_l2tlb output ports[3].fill 1144 17}
+  {kt_l2tlb output ports[3].req_ready 573 35}
   {kt_power input apb_penable 1090 118}
   {kt_power input apb_psel 1090 118}
+  {kt_power input client_request 906 126}
   {kt_power input ctx_idle 421 62}
-  {kt_power input power.accept_enable 253 45}
-  {kt_power input power.clock_gate 253 45}
+  {kt_power input gated_idle 1262 64}
+  {kt_power input gated_wake 1328 69}
+  {kt_power input inv_idle 698 71}
+  {kt_power input power.accept_enable 255 45}
+  {kt_power input power.clock_gate 253 44}
   {kt_power input qreqn 1090 118}
   {kt_power input ring_in_req 1090 118}
   {kt_power input ring_out_ack 1090 118}
-  {kt_power output apb_enable 414 19}
-  {kt_power output apb_select 408 22}
-  {kt_power output ports_open 1371 24}
+  {kt_power input rst_n 855 118}
+  {kt_power input test_enable 1090 118}
+  {kt_power output apb_enable 487 13}
+  {kt_power output apb_ready_open 967 129}
+  {kt_power output apb_select 486 16}
+  {kt_power output ports_open 881 43}
   {kt_power output qacceptn 940 118}
   {kt_power output qactive 940 118}
   {kt_power output qdeny 940 118}
   {kt_ptw input desc.req 256 45}
-  {kt_ptw input desc.req_valid 285 60}
-  {kt_ptw input inv.apply 358 81}
-  {kt_ptw input inv.cmd 335 44}
-  {kt_ptw input inv.epoch 307 63}
+  {kt_ptw input desc.req_valid 976 60}
+  {kt_ptw input inv.apply 1025 76}
+  {kt_ptw input inv.cmd 299 59}
+  {kt_ptw input inv.epoch 301 65}
+  {kt_ptw input rst_n 855 118}
   {kt_ptw input table_port.ar_ready 855 118}
   {kt_ptw input table_port.r_data 855 118}
   {kt_ptw input table_port.r_id 855 118}
   {kt_ptw input table_port.r_last 855 118}
   {kt_ptw input table_port.r_resp 855 118}
   {kt_ptw input table_port.r_valid 855 118}
-  {kt_ptw input walk.req 798 71}
-  {kt_ptw input walk.req_valid 353 74}
-  {kt_ptw input walk.rsp_ready 348 78}
-  {kt_ptw output desc.req_ready 263 32}
+  {kt_ptw input walk.req 1582 71}
+  {kt_ptw input walk.req_valid 1009 75}
+  {kt_ptw input walk.rsp_ready 1016 78}
+  {kt_ptw output desc.req_ready 262 32}
   {kt_ptw output desc.rsp 664 11}
   {kt_ptw output desc.rsp_valid 279 23}
-  {kt_ptw output fault.record 327 16}
-  {kt_ptw output fault.valid 1392 39}
-  {kt_ptw output idle 1340 32}
-  {kt_ptw output inv.pending 279 55}
+  {kt_ptw output fault.record 337 16}
+  {kt_ptw output fault.valid 276 35}
+  {kt_ptw output idle 1105 18}
+  {kt_ptw output inv.pending 266 43}
   {kt_ptw output table_port.ar_addr 705 118}
   {kt_ptw output table_port.ar_id 705 118}
   {kt_ptw output table_port.ar_len 705 118}
   {kt_ptw output table_port.ar_prot 705 118}
   {kt_ptw output table_port.ar_valid 705 118}
-  {kt_ptw output walk.req_ready 231 34}
-  {kt_ptw output walk.rsp 84 15}
-  {kt_ptw output walk.rsp_valid 1293 14}
+  {kt_ptw output table_port.r_ready 705 118}
+  {kt_ptw output walk.req_ready 206 39}
+  {kt_ptw output walk.rsp 80 15}
+  {kt_ptw output walk.rsp_valid 297 34}
   {kt_regs input apb.paddr 1090 118}
-  {kt_regs input apb.penable 1132 59}
+  {kt_regs input apb.penable 1125 57}
   {kt_regs input apb.pprot 1090 118}
-  {kt_regs input apb.psel 1116 98}
+  {kt_regs input apb.psel 1117 60}
   {kt_regs input apb.pstrb 1090 118}
   {kt_regs input apb.pwdata 1090 118}
   {kt_regs input apb.pwrite 1090 118}
-  {kt_regs input cmd.free 541 64}
-  {kt_regs input cmd.ring_reset 252 44}
-  {kt_regs input cmd.sync_done 255 45}
-  {kt_regs input fq.overflow_set 250 44}
-  {kt_regs input fq.prod 464 56}
+  {kt_regs input cmd.free 554 64}
+  {kt_regs input cmd.ring_reset 278 57}
+  {kt_regs input cmd.sync_done 282 58}
+  {kt_regs input fq.overflow_set 251 44}
+  {kt_regs input fq.prod 454 57}
   {kt_regs input fq.write_error_set 251 44}
+  {kt_regs input rst_n 855 118}
   {kt_regs output apb.prdata 940 118}
+  {kt_regs output apb.pready 967 130}
   {kt_regs output apb.pslverr 940 118}
-  {kt_regs output cfg.world 1898 5}
-  {kt_regs output cmd.cmd 221 6}
-  {kt_regs output cmd.valid 288 9}
-  {kt_regs output fq.cons 1801 34}
-  {kt_regs output power.accept_enable 198 20}
-  {kt_regs output power.clock_gate 1242 16}
-  {kt_utlb input cfg.world 283 44}
-  {kt_utlb input client.ar_valid 884 99}
-  {kt_utlb input client.aw_valid 888 99}
-  {kt_utlb input client.w_valid 883 99}
-  {kt_utlb input ctx.desc_fill 675 60}
-  {kt_utlb input ctx.desc_fill_valid 364 65}
+  {kt_regs output cfg.world 1584 6}
+  {kt_regs output cmd.cmd 219 6}
+  {kt_regs output cmd.valid 293 9}
+  {kt_regs output fq.cons 1504 47}
+  {kt_regs output power.accept_enable 171 24}
+  {kt_regs output power.clock_gate 132 21}
+  {kt_utlb input cfg.world 276 48}
+  {kt_utlb input client.ar_addr 855 118}
+  {kt_utlb input client.ar_burst 855 118}
+  {kt_utlb input client.ar_cache 855 118}
+  {kt_utlb input client.ar_id 855 118}
+  {kt_utlb input client.ar_len 855 118}
+  {kt_utlb input client.ar_lock 855 118}
+  {kt_utlb input client.ar_prot 855 118}
+  {kt_utlb input client.ar_qos 855 118}
+  {kt_utlb input client.ar_size 855 118}
+  {kt_utlb input client.ar_user 855 118}
+  {kt_utlb input client.ar_valid 879 81}
+  {kt_utlb input client.aw_addr 855 118}
+  {kt_utlb input client.aw_burst 855 118}
+  {kt_utlb input client.aw_cache 855 118}
+  {kt_utlb input client.aw_id 855 118}
+  {kt_utlb input client.aw_len 855 118}
+  {kt_utlb input client.aw_lock 855 118}
+  {kt_utlb input client.aw_prot 855 118}
+  {kt_utlb input client.aw_qos 855 118}
+  {kt_utlb input client.aw_size 855 118}
+  {kt_utlb input client.aw_user 855 118}
+  {kt_utlb input client.aw_valid 890 82}
+  {kt_utlb input client.b_ready 855 118}
+  {kt_utlb input client.r_ready 855 118}
+  {kt_utlb input client.w_data 855 118}
+  {kt_utlb input client.w_last 855 118}
+  {kt_utlb input client.w_strb 855 118}
+  {kt_utlb input client.w_valid 884 78}
+  {kt_utlb input ctx.desc_fill 1226 58}
+  {kt_utlb input ctx.desc_fill_valid 1018 61}
   {kt_utlb input ctx.entries 298 46}
-  {kt_utlb input ctx.miss_ready 1063 71}
-  {kt_utlb output client.ar_ready 732 129}
-  {kt_utlb output client.aw_ready 735 57}
-  {kt_utlb output client.w_ready 736 129}
-  {kt_utlb output ctx.miss_sid 1074 18}
-  {kt_utlb output ctx.miss_valid 835 30}
-  {kt_utlb output ctx.miss_world 1048 18}
-  {kt_utlb output fault.record 365 7}
-  {kt_utlb output fault.valid 1334 26}
-  {kt_regs flat apb.pready}
-  {kt_power flat inv_idle}
-  {kt_power flat gated_wake}
-  {kt_power flat gated_idle}
-  {kt_power flat client_request}
-  {kt_power flat apb_ready_open}
-  {kt_fault flat table_port.b_ready}
+  {kt_utlb input ctx.miss_ready 1652 69}
+  {kt_utlb input down.ar_ready 855 118}
+  {kt_utlb input down.aw_ready 855 118}
+  {kt_utlb input down.b_id 855 118}
+  {kt_utlb input down.b_resp 855 118}
+  {kt_utlb input down.b_valid 855 118}
+  {kt_utlb input down.r_data 855 118}
+  {kt_utlb input down.r_id 855 118}
+  {kt_utlb input down.r_last 855 118}
+  {kt_utlb input down.r_resp 855 118}
+  {kt_utlb input down.r_valid 855 118}
+  {kt_utlb input down.w_ready 855 118}
+  {kt_utlb input inv.apply 1037 78}
+  {kt_utlb input inv.cmd 305 59}
+  {kt_utlb input inv.epoch 298 64}
+  {kt_utlb input l2.fill 1348 44}
+  {kt_utlb input l2.fill_valid 1141 59}
+  {kt_utlb input l2.req_ready 1760 202}
+  {kt_utlb input rst_n 855 118}
+  {kt_utlb output client.ar_ready 739 132}
+  {kt_utlb output client.aw_ready 739 132}
+  {kt_utlb output client.b_id 705 118}
+  {kt_utlb output client.b_resp 705 118}
+  {kt_utlb output client.b_valid 705 118}
+  {kt_utlb output client.r_data 705 118}
+  {kt_utlb output client.r_id 705 118}
+  {kt_utlb output client.r_last 705 118}
+  {kt_utlb output client.r_resp 705 118}
+  {kt_utlb output client.r_valid 705 118}
+  {kt_utlb output client.w_ready 739 129}
+  {kt_utlb output ctx.miss_sid 1005 59}
+  {kt_utlb output ctx.miss_valid 790 39}
+  {kt_utlb output ctx.miss_world 1000 86}
+  {kt_utlb output down.ar_addr 705 118}
+  {kt_utlb output down.ar_burst 705 118}
+  {kt_utlb output down.ar_cache 705 118}
+  {kt_utlb output down.ar_id 705 118}
+  {kt_utlb output down.ar_len 705 118}
+  {kt_utlb output down.ar_lock 705 118}
+  {kt_utlb output down.ar_prot 705 118}
+  {kt_utlb output down.ar_qos 705 118}
+  {kt_utlb output down.ar_size 705 118}
+  {kt_utlb output down.ar_user 705 118}
+  {kt_utlb output down.ar_valid 705 118}
+  {kt_utlb output down.aw_addr 705 118}
+  {kt_utlb output down.aw_burst 705 118}
+  {kt_utlb output down.aw_cache 705 118}
+  {kt_utlb output down.aw_id 705 118}
+  {kt_utlb output down.aw_len 705 118}
+  {kt_utlb output down.aw_lock 705 118}
+  {kt_utlb output down.aw_prot 705 118}
+  {kt_utlb output down.aw_qos 705 118}
+  {kt_utlb output down.aw_size 705 118}
+  {kt_utlb output down.aw_user 705 118}
+  {kt_utlb output down.aw_valid 705 118}
+  {kt_utlb output down.b_ready 705 118}
+  {kt_utlb output down.r_ready 705 118}
+  {kt_utlb output down.w_data 705 118}
+  {kt_utlb output down.w_last 705 118}
+  {kt_utlb output down.w_strb 705 118}
+  {kt_utlb output down.w_valid 705 118}
+  {kt_utlb output fault.record 395 16}
+  {kt_utlb output fault.valid 336 24}
+  {kt_utlb output idle 1120 16}
+  {kt_utlb output inv.pending 323 41}
+  {kt_utlb output l2.req 1245 7}
+  {kt_utlb output l2.req_valid 1149 24}
   {kt_fault flat table_port.w_strb}
   {kt_fault flat table_port.aw_user}
   {kt_fault flat table_port.aw_qos}
@@ -277,124 +386,24 @@ set unit_budgets {
   {kt_fault flat table_port.aw_len}
   {kt_inv_node flat ctx.busy}
   {kt_inv_node flat ptw.busy}
-  {kt_inv_node flat ports[3].pending}
   {kt_inv_node flat ports[3].busy}
-  {kt_inv_node flat ports[2].pending}
   {kt_inv_node flat ports[2].busy}
-  {kt_inv_node flat ports[1].pending}
   {kt_inv_node flat ports[1].busy}
-  {kt_inv_node flat ports[0].pending}
   {kt_inv_node flat ports[0].busy}
-  {kt_inv_node flat idle}
-  {kt_inv_node flat ports[3].epoch}
-  {kt_inv_node flat ports[3].cmd}
-  {kt_inv_node flat ports[3].apply}
-  {kt_inv_node flat ports[2].epoch}
-  {kt_inv_node flat ports[2].cmd}
-  {kt_inv_node flat ports[2].apply}
-  {kt_inv_node flat ports[1].epoch}
-  {kt_inv_node flat ports[1].cmd}
-  {kt_inv_node flat ports[1].apply}
-  {kt_inv_node flat ports[0].epoch}
-  {kt_inv_node flat ports[0].cmd}
-  {kt_inv_node flat ports[0].apply}
   {kt_ctx flat inv.busy}
   {kt_ctx flat ports[3].written}
   {kt_ctx flat ports[2].written}
   {kt_ctx flat ports[1].written}
   {kt_ctx flat ports[0].written}
   {kt_ptw flat inv.busy}
-  {kt_ptw flat table_port.r_ready}
   {kt_ptw flat table_port.ar_user}
   {kt_ptw flat table_port.ar_qos}
   {kt_ptw flat table_port.ar_cache}
   {kt_ptw flat table_port.ar_lock}
   {kt_ptw flat table_port.ar_burst}
   {kt_ptw flat table_port.ar_size}
-  {kt_utlb flat inv.epoch}
-  {kt_utlb flat inv.cmd}
-  {kt_utlb flat inv.apply}
-  {kt_utlb flat l2.fill}
-  {kt_utlb flat l2.fill_valid}
-  {kt_utlb flat l2.req_ready}
   {kt_utlb flat ctx.written}
-  {kt_utlb flat down.r_valid}
-  {kt_utlb flat down.r_last}
-  {kt_utlb flat down.r_resp}
-  {kt_utlb flat down.r_data}
-  {kt_utlb flat down.r_id}
-  {kt_utlb flat down.ar_ready}
-  {kt_utlb flat down.b_valid}
-  {kt_utlb flat down.b_resp}
-  {kt_utlb flat down.b_id}
-  {kt_utlb flat down.w_ready}
-  {kt_utlb flat down.aw_ready}
-  {kt_utlb flat client.r_ready}
-  {kt_utlb flat client.ar_user}
-  {kt_utlb flat client.ar_qos}
-  {kt_utlb flat client.ar_prot}
-  {kt_utlb flat client.ar_cache}
-  {kt_utlb flat client.ar_lock}
-  {kt_utlb flat client.ar_burst}
-  {kt_utlb flat client.ar_size}
-  {kt_utlb flat client.ar_len}
-  {kt_utlb flat client.ar_addr}
-  {kt_utlb flat client.ar_id}
-  {kt_utlb flat client.b_ready}
-  {kt_utlb flat client.w_last}
-  {kt_utlb flat client.w_strb}
-  {kt_utlb flat client.w_data}
-  {kt_utlb flat client.aw_user}
-  {kt_utlb flat client.aw_qos}
-  {kt_utlb flat client.aw_prot}
-  {kt_utlb flat client.aw_cache}
-  {kt_utlb flat client.aw_lock}
-  {kt_utlb flat client.aw_burst}
-  {kt_utlb flat client.aw_size}
-  {kt_utlb flat client.aw_len}
-  {kt_utlb flat client.aw_addr}
-  {kt_utlb flat client.aw_id}
-  {kt_utlb flat idle}
-  {kt_utlb flat inv.pending}
   {kt_utlb flat inv.busy}
-  {kt_utlb flat l2.req}
-  {kt_utlb flat l2.req_valid}
-  {kt_utlb flat down.r_ready}
-  {kt_utlb flat down.ar_valid}
-  {kt_utlb flat down.ar_user}
-  {kt_utlb flat down.ar_qos}
-  {kt_utlb flat down.ar_prot}
-  {kt_utlb flat down.ar_cache}
-  {kt_utlb flat down.ar_lock}
-  {kt_utlb flat down.ar_burst}
-  {kt_utlb flat down.ar_size}
-  {kt_utlb flat down.ar_len}
-  {kt_utlb flat down.ar_addr}
-  {kt_utlb flat down.ar_id}
-  {kt_utlb flat down.b_ready}
-  {kt_utlb flat down.w_valid}
-  {kt_utlb flat down.w_last}
-  {kt_utlb flat down.w_strb}
-  {kt_utlb flat down.w_data}
-  {kt_utlb flat down.aw_valid}
-  {kt_utlb flat down.aw_user}
-  {kt_utlb flat down.aw_qos}
-  {kt_utlb flat down.aw_prot}
-  {kt_utlb flat down.aw_cache}
-  {kt_utlb flat down.aw_lock}
-  {kt_utlb flat down.aw_burst}
-  {kt_utlb flat down.aw_size}
-  {kt_utlb flat down.aw_len}
-  {kt_utlb flat down.aw_addr}
-  {kt_utlb flat down.aw_id}
-  {kt_utlb flat client.r_valid}
-  {kt_utlb flat client.r_last}
-  {kt_utlb flat client.r_resp}
-  {kt_utlb flat client.r_data}
-  {kt_utlb flat client.r_id}
-  {kt_utlb flat client.b_valid}
-  {kt_utlb flat client.b_resp}
-  {kt_utlb flat client.b_id}
 }
 # Generated port budgets, end
 
@@ -438,15 +447,9 @@ if {$design eq "kt_top"} {
   # hold by the unit's own clock latency once the tree is built.
   set reference [lindex [all_registers -clock_pins] 0]
 
-  # The rst_n of a unit comes straight from the rst_n port of the full design,
-  # whose buffer tree the unplaced netlist does not have. It gets that port's
-  # budget plus the wire margin.
-  set_input_delay -max [expr {0.30 * $clk_period + 150}] -clock clk -reference_pin $reference \
-    [get_ports rst_n]
-  set_input_delay -min [expr {0.05 * $clk_period}] -clock clk -reference_pin $reference \
-    [get_ports rst_n]
-  set grouped [concat rst_n node_id \
-    [apply_unit_budgets $design $unit_budgets $clk_period $reference]]
+  # rst_n comes straight from the port of the full design and is budgeted like
+  # any other input, from its arrival there
+  set grouped [concat node_id [apply_unit_budgets $design $unit_budgets $clk_period $reference]]
 
   # test_enable comes straight from its top-level port, as rst_n does
   set test_port [get_ports -quiet test_enable]
