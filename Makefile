@@ -247,13 +247,9 @@ REGRESS_TESTS ?= rand_single rand_mixed rand_same_page reset_traffic rand_inv_sy
 REGRESS_DIR := build/regress
 
 regress:
-	@$(MAKE) test-build TESTS="$(REGRESS_TESTS)" COVERAGE=0
-	@rm -rf $(REGRESS_DIR); mkdir -p $(REGRESS_DIR)
-	@for test in $(REGRESS_TESTS); do \
-	  for seed in $$(seq 1001 $$((1000 + $(REGRESS_SEEDS)))); do echo "$$test $$seed"; done; \
-	done > $(REGRESS_DIR)/tests.list
-	@status=0; TEST_LIST=$(REGRESS_DIR)/tests.list TEST_REPORT=$(REGRESS_DIR) JOBS=$(JOBS) \
-	  TEST_TIMEOUT=$(TEST_TIMEOUT) bash scripts/run_tests.sh $(REGRESS_TESTS) || status=1; \
+	@$(MAKE) -j$(JOBS) test-build TESTS="$(REGRESS_TESTS)" COVERAGE=0
+	@status=0; REGRESS_DIR=$(REGRESS_DIR) REGRESS_SEEDS=$(REGRESS_SEEDS) JOBS=$(JOBS) \
+	  TEST_TIMEOUT=$(TEST_TIMEOUT) bash scripts/regress.sh $(REGRESS_TESTS) || status=1; \
 	if [[ $(REGRESS_REDUCED) == 1 ]]; then \
 	  echo "Top-level tests on the reduced-size build ($(REDUCED_SIM_F))"; \
 	  $(MAKE) test KT_SIM_F=$(REDUCED_SIM_F) COVERAGE=0 TESTS="$(TOP_TESTS)" || status=1; \

@@ -99,6 +99,11 @@ for dir in dv/unit/*/; do
     echo "$id - $out/unit/$unit/built $out/unit/$unit/obj/Vtb_$unit +seed=1" >> "$plan"
   fi
 done
+for id in "$@"; do
+  if [[ $id == tb_* && ! -d dv/unit/${id#tb_} ]]; then
+    echo "RESULT $id FAIL no testbench in dv/unit/${id#tb_}" > "$runs/$id.result"
+  fi
+done
 
 # Top-level tests, one run per line of the list
 want_top=yes
@@ -137,8 +142,15 @@ if [[ $want_top == yes ]] && compgen -G "dv/tb/*.sv" > /dev/null; then
       }
       selected == "  " || index(selected, " " $1 " ") || index(selected, " " $1 ":" $2 " ") ||
         index(selected, " " $1 "_gated ") {
+        found[$1] = 1
+        found[$1 ":" $2] = 1
         if ($1 in skipped) print "skipped " $1 ":" $2, skipped[$1]
         else print $1 ":" $2, $1, out "/top/built", out "/top/obj/Vtb_top", "+test=" $1, "+seed=" $2 plusargs
+      }
+      END {
+        count = split(selected, names, " ")
+        for (i = 1; i <= count; i++)
+          if (names[i] !~ /^tb_/ && !(names[i] in found)) print "missing " names[i]
       }' "$list" >> "$plan"
   fi
 fi
@@ -148,6 +160,10 @@ while read -r _ id reason; do
   echo skip > "$runs/$id.status"
 done < <(grep '^skipped ' "$plan" || true)
 sed -i '/^skipped /d' "$plan"
+while read -r _ name; do
+  echo "RESULT ${name%%:*} FAIL $name is not in $list" > "$runs/$name.result"
+done < <(grep '^missing ' "$plan" || true)
+sed -i '/^missing /d' "$plan"
 if grep -q '^unparsed ' "$plan"; then
   grep '^unparsed ' "$plan" | sed 's/^unparsed /RESULT tests.list FAIL unparsed line: /' \
     > "$runs/tests.list.result"
@@ -166,7 +182,7 @@ awk -v long="$long" '
   "$plan" | sort -t $'\t' -k 1,1n -s | cut -f 2- > "$plan.sorted"
 mv "$plan.sorted" "$plan"
 start=$SECONDS
-xargs -P "${JOBS:-$(nproc)}" -L 1 bash "$0" --one < "$plan"
+xargs -r -P "${JOBS:-$(nproc)}" -L 1 bash "$0" --one < "$plan"
 seconds=$((SECONDS - start))
 
 # A gated run must show exactly the port signature of its ungated run
@@ -189,7 +205,10 @@ cat "$runs"/*.result > "$report/results.txt" 2> /dev/null || : > "$report/result
 cat "$runs"/*.measure > "$report/measurements.txt" 2> /dev/null || : > "$report/measurements.txt"
 known=dv/tests/known_issues.list
 [[ -f $known ]] || known=/dev/null
-awk -v known_file="$known" -v counts="$report/counts.txt" '
+# A known issue covers a test that ran and failed, never a run that could not finish
+unrun=' FAIL (build error|wall-clock time-out|exit status|no RESULT line|unparsed line'
+unrun="$unrun|result for another test|.* is not in )"
+awk -v known_file="$known" -v counts="$report/counts.txt" -v unrun="$unrun" '
   BEGIN {
     while ((getline line < known_file) > 0) {
       if (line ~ /^[[:space:]]*(#|$)/) continue
@@ -203,7 +222,7 @@ awk -v known_file="$known" -v counts="$report/counts.txt" '
   $3 == "SKIP" { skipped++; skips = skips "  " $0 "\n"; next }
   $3 == "PASS" && $2 in known { passed++; known_passed = known_passed "  " $0 "\n"; next }
   $3 == "PASS" { passed++; next }
-  $2 in known { known_failed = known_failed "  " $0 "\n"; next }
+  $2 in known && $0 !~ unrun { known_failed = known_failed "  " $0 "\n"; next }
   { failed++; failures = failures "  " $0 "\n" }
   END {
     if (failures != "") printf "Failures:\n%s", failures
