@@ -26,7 +26,7 @@ TEST_TIMEOUT ?= 600
 # skipped, with the reasons given in dv/tests/reduced_skip.list
 REDUCED_SIM_F := syn/reduced/kt_sim.f
 TEST_SKIP = $(if $(filter $(REDUCED_SIM_F),$(KT_SIM_F)),dv/tests/reduced_skip.list)
-TOP_TESTS = $(sort $(shell awk '!/^[[:space:]]*\#/ && NF == 2 { print $$1 }' dv/tests/tests.list))
+TOP_TESTS = $(sort $(shell awk '!/^[[:space:]]*\#/ && NF >= 2 { print $$1 }' dv/tests/tests.list))
 UNITS := $(sort $(patsubst dv/unit/%/,%,$(dir $(wildcard dv/unit/*/*.sv))))
 TOP_TB_FILES = $(filter %_pkg.sv,$(wildcard dv/ref/*.sv)) \
   $(filter-out %_pkg.sv,$(wildcard dv/ref/*.sv)) \
@@ -232,18 +232,18 @@ raster-frame:
 	grep -E '^(MEASURE|RESULT|INFO raster|ERROR)' $(RASTER_FRAME_DIR)/run.log; \
 	grep -q '^RESULT raster_trace PASS$$' $(RASTER_FRAME_DIR)/run.log && [[ $$status == 0 ]]
 
-# The random tests over many seeds, outside CI. Each test runs on seeds 1001 up, apart
-# from the fixed seeds of dv/tests/tests.list, and every seed draws its own memory
-# latencies, backpressure and ring-model traffic. With REGRESS_REDUCED=1, the default, the
-# top-level tests of dv/tests/tests.list then run once more on the reduced-size build, without
-# those of dv/tests/reduced_skip.list. That pass rebuilds build/test/top at reduced sizes.
+# The top-level tests over many seeds, outside CI. Each test runs on seeds 1001 up with the
+# plusargs of its line in dv/tests/tests.list, and the seed draws the memory latencies,
+# backpressure, traffic, the ring model's clock phase and timing, and the instance's node ID.
+# Every test of the list runs here except ref_selfcheck, which exercises only the reference
+# model, and desc_overlap and the raster traces, whose figures are measured at fixed latencies
+# without interleaving and are meant not to change with the seed. With REGRESS_REDUCED=1, the
+# default, the top-level tests then run once more on the reduced-size build, without those of
+# dv/tests/reduced_skip.list. That pass rebuilds build/test/top at reduced sizes.
 REGRESS_SEEDS ?= 25
 REGRESS_REDUCED ?= 1
-REGRESS_TESTS ?= rand_single rand_mixed rand_same_page reset_traffic rand_inv_sync qch_random \
-  rand_single_gated rand_mixed_gated rand_same_page_gated reset_traffic_gated dr02_fill_race \
-  s1_1g_over_s2_4k inv_walk_accept_race inv_port_queue_race ring_flush_arrival \
-  ring_instance_reset reset_instance_all reset_neighbour_links qch_idle_stop qch_deny_busy \
-  qch_ring_in_flight
+REGRESS_FIXED := ref_selfcheck desc_overlap raster_trace raster_4k_s1 raster_4k_s2
+REGRESS_TESTS ?= $(filter-out $(REGRESS_FIXED),$(TOP_TESTS))
 REGRESS_DIR := build/regress
 
 regress:

@@ -279,7 +279,10 @@ state, and has a cycle watchdog.
 every line of ``dv/tests/tests.list`` in parallel. A line gives the test and
 its seed, and may add plusargs for that run. A test that fails for a
 known design fault is listed in ``dv/tests/known_issues.list`` with its
-reason and is reported but not counted.
+reason and is reported but not counted. A known issue covers only a run that
+finished with a verdict. A run that was not built, timed out, crashed or
+printed no RESULT line fails, and so does a selected test that is not in the
+list.
 
 The top-level testbench is the largest build, so it starts first. The runs
 named in ``dv/tests/long_runs.list`` start ahead of the rest, longest first,
@@ -293,8 +296,29 @@ reduced-size build (see *Keene-TLB*, Reduced sizes). A test that depends on
 the full sizes, for example through a fixed count or a queue filled to its
 full-size depth, is listed in ``dv/tests/reduced_skip.list`` with the
 dependence. On that build it is reported as skipped with its reason and
-counted neither as passed nor as failed. ``make regress`` ends with this run
-unless ``REGRESS_REDUCED=0`` is given.
+counted neither as passed nor as failed.
+
+``make regress`` runs the top-level tests over seeds 1001 to 1025
+(``REGRESS_SEEDS`` sets the count), outside CI. The seed of a run draws the
+memory latencies, backpressure and traffic, the phase and timing of the ring
+model's clock, and the node ID of the instance. Every test of
+``dv/tests/tests.list`` takes part, with the plusargs of its line, except
+``ref_selfcheck``, which exercises only the reference model, and
+``desc_overlap`` and the raster traces, whose figures are measured at fixed
+latencies without interleaving and are meant not to change with the seed. The
+summary gives, for each test, the seeds run
+and failed, the failing seeds and the average CPU seconds of a run, and it is
+kept in ``build/regress/seeds.txt``. For example, a sweep of
+``qch_stop_ring_traffic`` over seeds 1001 to 1025 gave this row.
+
+.. code-block:: text
+
+   test                          runs failed    CPU  failed seeds
+   qch_stop_ring_traffic           25      5     11  1012 1014 1023 1024 1025 (known issue)
+
+The target fails when a run fails outside the known issues, when a run cannot
+finish, or when a test ran on fewer seeds than asked. It ends with the
+reduced-size run above unless ``REGRESS_REDUCED=0`` is given.
 
 Formal proofs
 -------------
