@@ -50,12 +50,16 @@ total_runs=0 total_failed=0 total_cpu=0
   echo "Seeds $first to $last, CPU seconds per run on average"
   printf '  %-28s %5s %6s %6s  %s\n' test runs failed CPU "failed seeds"
   for test in "$@"; do
-    ran=0 failed=0 cpu=0 failures=
+    ran=0 failed=0 unfinished=0 cpu=0 failures=
     for seed in $(seq "$first" "$last"); do
       result=$runs/$test:$seed.result
       [[ -f $result ]] || continue
       ran=$((ran + 1))
-      if ! grep -q "^RESULT $test PASS$" "$result"; then
+      if grep -qE "^RESULT $test FAIL (build error|wall-clock time-out|exit status|no RESULT)" \
+        "$result"; then
+        failed=$((failed + 1)) unfinished=$((unfinished + 1))
+        failures="$failures $seed(unfinished)"
+      elif ! grep -q "^RESULT $test PASS$" "$result"; then
         failed=$((failed + 1))
         failures="$failures $seed"
       fi
@@ -65,7 +69,7 @@ total_runs=0 total_failed=0 total_cpu=0
     done
     note=
     if ((ran < seeds)); then note=" (ran $ran of $seeds seeds)"; fi
-    if ((failed > 0)) && awk -v test="$test" '$1 == test { found = 1 } END { exit !found }' \
+    if ((failed > unfinished)) && awk -v test="$test" '$1 == test { found = 1 } END { exit !found }' \
       "$known"; then
       note="$note (known issue)"
     fi
