@@ -316,8 +316,9 @@ kept in ``build/regress/seeds.txt``. For example, a sweep of
    test                          runs failed    CPU  failed seeds
    qch_stop_ring_traffic           25      5     11  1012 1014 1023 1024 1025 (known issue)
 
-The target fails when a run fails outside the known issues, when a run cannot
-finish, or when a test ran on fewer seeds than asked. It ends with the
+A seed whose run was not built, timed out or crashed is marked
+``(unfinished)``. The target fails when a run fails outside the known issues,
+when a run cannot finish, or when a test ran on fewer seeds than asked. It ends with the
 reduced-size run above unless ``REGRESS_REDUCED=0`` is given.
 
 Formal proofs
