@@ -87,7 +87,10 @@ ci:
 	cat $(CI_STAGES:%=build/ci/%.time) build/ci/test.log; \
 	exit $$status
 
-# Lint
+# Lint. Each size variant has its own file lists, which must match the product's apart from
+# the size package.
+SIZE_VARIANTS := syn/reduced syn/gate
+
 lint: lint-files lint-verilator lint-slang lint-format
 
 lint-files:
@@ -103,11 +106,14 @@ lint-files:
 	for file in $(call list_files,$(KT_F)) $(call list_files,$(KT_SIM_F)); do \
 	  test -f "$$file" || { echo "LINT $$file is listed but missing"; status=1; }; \
 	done; \
-	for list in kt_common.f kt.f kt_sim.f; do \
-	  diff <(sed -e '/^\/\//d' -e 's|^rtl/pkg/kt_size_pkg.sv$$|syn/reduced/kt_size_pkg.sv|' \
-	    -e 's|^-f rtl/kt_common.f$$|-f syn/reduced/kt_common.f|' rtl/$$list) \
-	    <(sed '/^\/\//d' syn/reduced/$$list) > /dev/null || \
-	    { echo "LINT syn/reduced/$$list differs from rtl/$$list in more than the sizes"; status=1; }; \
+	for variant in $(SIZE_VARIANTS); do \
+	  test -f $$variant/kt_size_pkg.sv || { echo "LINT $$variant/kt_size_pkg.sv is missing"; status=1; }; \
+	  for list in kt_common.f kt.f kt_sim.f; do \
+	    diff <(sed -e '/^\/\//d' -e "s|^rtl/pkg/kt_size_pkg.sv$$|$$variant/kt_size_pkg.sv|" \
+	      -e "s|^-f rtl/kt_common.f$$|-f $$variant/kt_common.f|" rtl/$$list) \
+	      <(sed '/^\/\//d' $$variant/$$list) > /dev/null || \
+	      { echo "LINT $$variant/$$list differs from rtl/$$list in more than the sizes"; status=1; }; \
+	  done; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "LINT file lists complete"; fi; \
 	exit $$status

@@ -11,6 +11,9 @@ module tb_gate;
   localparam int TRANSACTIONS = 36;
   localparam int WATCHDOG = 200000;
 
+  // Width of a ring message, RING_DATA_WIDTH of kt_pkg
+  localparam int RING_WIDTH = 89;
+
   // Table memory and address map
   localparam logic [39:0] TABLE_BASE = 40'h00_4000_0000;
   localparam int TABLE_WORDS = 131072;
@@ -183,7 +186,7 @@ module tb_gate;
   // Ring looped back, as for a standalone instance
   wire ring_out_req_w;
   wire ring_in_ack_w;
-  wire [83:0] ring_out_data_w;
+  wire [RING_WIDTH-1:0] ring_out_data_w;
 
   // Interrupts and Q-Channel
   wire irq_secure_w;
@@ -593,8 +596,8 @@ module tb_gate;
   reg [PORTS*8-1:0] m_arlen_q;
   reg [PORTS-1:0] m_arvalid_q;
   reg [PORTS-1:0] m_rready_q;
-  reg [PORTS*23-1:0] m_awfields_q;
-  reg [PORTS*23-1:0] m_arfields_q;
+  reg [PORTS*25-1:0] m_awfields_q;
+  reg [PORTS*25-1:0] m_arfields_q;
   reg [3:0] t_arid_q;
   reg [39:0] t_araddr_q;
   reg [7:0] t_arlen_q;
@@ -607,7 +610,7 @@ module tb_gate;
   reg apb_pslverr_q;
 
   // Fields that pass through unchanged: size, burst, lock, cache, prot, QoS and user
-  function automatic [22:0] fields(input [2:0] size, input [1:0] burst, input lock,
+  function automatic [24:0] fields(input [2:0] size, input [1:0] burst, input lock,
                                    input [3:0] cache, input [2:0] prot, input [3:0] qos,
                                    input [7:0] user);
     fields = {size, burst, lock, cache, prot, qos, user};
@@ -642,7 +645,7 @@ module tb_gate;
     m_arvalid_q <= m_arvalid_w;
     m_rready_q <= m_rready_w;
     for (sample_port = 0; sample_port < PORTS; sample_port = sample_port + 1) begin
-      m_awfields_q[sample_port*23+:23] <= fields(
+      m_awfields_q[sample_port*25+:25] <= fields(
           m_awsize_w[sample_port*3+:3],
           m_awburst_w[sample_port*2+:2],
           m_awlock_w[sample_port],
@@ -651,7 +654,7 @@ module tb_gate;
           m_awqos_w[sample_port*4+:4],
           m_awuser_w[sample_port*8+:8]
       );
-      m_arfields_q[sample_port*23+:23] <= fields(
+      m_arfields_q[sample_port*25+:25] <= fields(
           m_arsize_w[sample_port*3+:3],
           m_arburst_w[sample_port*2+:2],
           m_arlock_w[sample_port],
@@ -1007,18 +1010,19 @@ module tb_gate;
   reg [3:0] tx_id[PORTS][TRANSACTIONS];
 
   // Reads and writes up to 64 bytes that never cross a 4 KiB page. Port 0 reads and writes
-  // window 1 first in each phase, so the remapped page is cached before the invalidation and
-  // used after the sync.
+  // window 1 at the start and at the end of the first phase and at the start of the second, so
+  // the remapped page is cached at the invalidation and used after the sync.
   task automatic build_transactions();
     integer port;
     integer index;
     integer window;
+    reg pinned;
     for (port = 0; port < PORTS; port = port + 1) begin
       for (index = 0; index < TRANSACTIONS; index = index + 1) begin
         tx_write[port][index] = ($random & 32'hff) < 100;
         window = $random & 3;
-        if (port == 0 && (index == 0 || index == 1 || index == FIRST_PHASE ||
-                          index == FIRST_PHASE + 1)) begin
+        pinned = index <= 1 || (index >= FIRST_PHASE - 2 && index <= FIRST_PHASE + 1);
+        if (port == 0 && pinned) begin
           window = 1;
           tx_write[port][index] = index[0];
         end
@@ -1054,7 +1058,7 @@ module tb_gate;
   reg [15:0] wr_tag[PORTS][IDS];
 
   // Progress of each port through its transactions
-  integer phase_end = 0;
+  integer phase_end[PORTS];
   integer rd_next[PORTS];
   integer wr_next[PORTS];
   integer rd_done[PORTS];
@@ -1107,6 +1111,7 @@ module tb_gate;
       rd_done[port] = 0;
       wr_done[port] = 0;
       writes_issued[port] = 0;
+      phase_end[port] = 0;
       client_w_head[port] = 0;
       client_w_tail[port] = 0;
       client_w_beat[port] = 0;
@@ -1134,7 +1139,7 @@ module tb_gate;
         if (s_arvalid[port] && s_arready_q[port]) s_arvalid[port] <= 1'b0;
         if (!s_arvalid[port] || s_arready_q[port]) begin
           index = next_index(rd_next[port], port, 1'b0);
-          if (index < phase_end && !rd_busy[port][tx_id[port][index]]) begin
+          if (index < phase_end[port] && !rd_busy[port][tx_id[port][index]]) begin
             id = tx_id[port][index];
             expected = expected_pa(port_world[port], port_sid[port], tx_addr[port][index]);
             if (expected[40]) fail("testbench has no translation for a read");
@@ -1155,7 +1160,7 @@ module tb_gate;
         if (s_awvalid[port] && s_awready_q[port]) s_awvalid[port] <= 1'b0;
         if (!s_awvalid[port] || s_awready_q[port]) begin
           index = next_index(wr_next[port], port, 1'b1);
-          if (index < phase_end && !wr_busy[port][tx_id[port][index]]) begin
+          if (index < phase_end[port] && !wr_busy[port][tx_id[port][index]]) begin
             id = tx_id[port][index];
             expected = expected_pa(port_world[port], port_sid[port], tx_addr[port][index]);
             if (expected[40]) fail("testbench has no translation for a write");
@@ -1248,7 +1253,7 @@ module tb_gate;
               fail("downstream read address mismatch");
             end
             if (m_arlen_q[port*8+:8] !== rd_len[port][id]) fail("downstream ARLEN changed");
-            if (m_arfields_q[port*23+:23] !== fields(
+            if (m_arfields_q[port*25+:25] !== fields(
                     3'd4,
                     2'b01,
                     1'b0,
@@ -1304,7 +1309,7 @@ module tb_gate;
               fail("downstream write address mismatch");
             end
             if (m_awlen_q[port*8+:8] !== wr_len[port][id]) fail("downstream AWLEN changed");
-            if (m_awfields_q[port*23+:23] !== fields(
+            if (m_awfields_q[port*25+:25] !== fields(
                     3'd4,
                     2'b01,
                     1'b0,
@@ -1467,15 +1472,18 @@ module tb_gate;
     apb_write(world, REG_CTRL, {29'h0, ctrl});
   endtask
 
-  // Runs the transactions up to end_index on every port until all have completed
-  task automatic run_phase(input integer end_index, input integer max_cycles);
+  // Runs the transactions up to first_end on port 0 and up to end_index on the others until all
+  // have completed
+  task automatic run_phase(input integer first_end, input integer end_index,
+                           input integer max_cycles);
     integer port;
     integer expected;
     integer finished;
     integer waited;
-    expected = PORTS * end_index;
-    phase_end = end_index;
-    waited = 0;
+    expected = first_end + (PORTS - 1) * end_index;
+    phase_end[0] = first_end;
+    for (port = 1; port < PORTS; port = port + 1) phase_end[port] = end_index;
+    waited   = 0;
     finished = 0;
     while (finished != expected && waited < max_cycles) begin
       @(posedge clk);
@@ -1560,7 +1568,10 @@ module tb_gate;
     program_world(1'b0, 3'b001);
     program_world(1'b1, 3'b011);
 
-    run_phase(FIRST_PHASE, 60000);
+    // Port 0 ends the first phase alone on window 1, so that its descriptor and the page stay
+    // cached up to the invalidation even at the smallest sizes
+    run_phase(FIRST_PHASE - 2, FIRST_PHASE, 60000);
+    run_phase(FIRST_PHASE, FIRST_PHASE, 2000);
 
     // Port 0 remaps window 1 to another guest page, then invalidates that page and syncs
     remap_va = window_va[0][1];
@@ -1584,7 +1595,7 @@ module tb_gate;
     apb_read(1'b0, REG_CMD_STATUS, read_value);
     if (read_value[8]) fail("CMD_STATUS.ERROR set");
 
-    run_phase(TRANSACTIONS, 60000);
+    run_phase(TRANSACTIONS, TRANSACTIONS, 60000);
 
     // Verdict
     repeat (20) @(posedge clk);
