@@ -59,7 +59,7 @@ endif
 TB_STAMPS := $(if $(BUILD_TOP),build/test/top/built) $(BUILD_UNITS:%=build/test/unit/%/built)
 
 .PHONY: ci lint lint-files lint-verilator lint-slang lint-format elab test test-build \
-  coverage formal format model raster-frame regress synth budgets pnr pnr-unit gatesim mutants \
+  coverage formal format model raster-frame regress synth synth-gate budgets pnr pnr-unit gatesim mutants \
   mutants-ci FORCE
 
 # Every stage runs even when an earlier one fails, each into its own log under build/ci.
@@ -368,17 +368,24 @@ pnr-unit:
 	@status=0; $(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 || status=$$?; \
 	[[ $$status == 0 ]] || { echo "PNR $(PNR_UNIT) flow failed ($$status)"; tail -n 20 $(PNR_DIR)/flow.log; }; \
 	python3 scripts/pnr_report.py $(PNR_UNIT) $(PNR_DIR) && [[ $$status == 0 ]]
+
 # Gate-level test of a synthesized netlist in Icarus Verilog, started from X, outside CI.
-# The default netlist is the one that make synth KT_F=syn/reduced/kt.f leaves in build/synth,
-# and GATE_NETLIST names another. The macros run on their behavioural model, because the
-# platform's own fakeram7 Verilog files are empty stubs.
-GATE_NETLIST ?= build/synth/results/asap7/kt_top/base/1_2_yosys.v
+# The default netlist is the one of the gate-level size variant, which make synth-gate writes
+# into build/synth_gate, and GATE_NETLIST names another. The macros run on their behavioural
+# model, because the platform's own fakeram7 Verilog files are empty stubs. A time-out, a
+# failed compile or a run without its PASS line fails the target.
+GATE_SYNTH_DIR := build/synth_gate
+GATE_NETLIST ?= $(GATE_SYNTH_DIR)/results/asap7/kt_top/base/1_2_yosys.v
 GATE_DIR := build/gatesim
 GATE_TIMEOUT ?= 7200
+GATE_MODELS := rtl/lib/sim/fakeram7_128x64.sv
 ASAP7_CELLS = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_, \
   AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v SEQ_RVT_TT_220101.v \
   SIMPLE_RVT_TT_201020.v)
-GATE_FILES = $(GATE_NETLIST) $(ASAP7_CELLS) $(MACRO_MODELS) dv/gate/tb_gate.sv
+GATE_FILES = $(GATE_NETLIST) $(ASAP7_CELLS) $(GATE_MODELS) dv/gate/tb_gate.sv
+
+synth-gate:
+	$(MAKE) synth KT_F=syn/gate/kt.f SYNTH_DIR=$(GATE_SYNTH_DIR)
 
 gatesim:
 	@test -n "$${FLOW_HOME:-}" || { echo "GATESIM FLOW_HOME is not set"; exit 1; }
@@ -387,16 +394,19 @@ gatesim:
 	done
 	@mkdir -p $(GATE_DIR)
 	@start=$$(date +%s); \
-	iverilog -g2012 -s tb_gate -o $(GATE_DIR)/tb_gate.vvp $(GATE_FILES) \
+	iverilog -g2012 -DKT_NETLIST -s tb_gate -o $(GATE_DIR)/tb_gate.vvp $(GATE_FILES) \
 	  > $(GATE_DIR)/compile.log 2>&1 || \
 	  { echo "GATESIM compile failed, see $(GATE_DIR)/compile.log"; tail -n 20 $(GATE_DIR)/compile.log; exit 1; }; \
 	compiled=$$(date +%s); status=0; \
-	timeout $(GATE_TIMEOUT) vvp -n $(GATE_DIR)/tb_gate.vvp > $(GATE_DIR)/run.log 2>&1 || status=$$?; \
+	! grep -A1 'expects [0-9]* bit(s), given' $(GATE_DIR)/compile.log || \
+	  { echo "GATESIM port width mismatch, see $(GATE_DIR)/compile.log"; exit 1; }; \
+	timeout $(GATE_TIMEOUT) stdbuf -oL vvp -n $(GATE_DIR)/tb_gate.vvp > $(GATE_DIR)/run.log 2>&1 || status=$$?; \
 	finished=$$(date +%s); \
-	grep -E '^(INFO|ERROR|RESULT)' $(GATE_DIR)/run.log | head -n 60 || true; \
+	grep -E '^(INFO|ERROR|RESULT)' $(GATE_DIR)/run.log | grep -v '^INFO cycle' | head -n 60 || true; \
 	echo "GATESIM $(GATE_NETLIST): compile $$((compiled - start)) s, run $$((finished - compiled)) s"; \
+	[[ $$status != 124 ]] || { echo "GATESIM time-out after $(GATE_TIMEOUT) s, see $(GATE_DIR)/run.log"; exit 1; }; \
 	[[ $$status == 0 ]] || { echo "GATESIM vvp ended with status $$status"; exit 1; }; \
-	grep -q '^RESULT tb_gate PASS$$' $(GATE_DIR)/run.log
+	grep -q '^RESULT tb_gate PASS$$' $(GATE_DIR)/run.log || { echo "GATESIM no PASS line"; exit 1; }
 
 # Mutants
 mutants:

@@ -13,9 +13,10 @@ report_units
 set period [get_property [get_clocks clk] period]
 puts [format "SYNTH clock clk period %.0f ps (%.1f MHz)" $period [expr {1.0e6 / $period}]]
 
-# Setup checks must come back empty before any figure is trusted. A ready output that
-# follows rst_n alone (t_rready, t_bready) is cut with the reset net, so
-# check_setup lists it as unconstrained. We accept exactly those and fail on any other.
+# Setup checks must come back empty before any figure is trusted. An endpoint that follows
+# rst_n alone, a ready output (t_rready, t_bready) or the ring node's copy of the reset
+# (in_reset_q), is cut with the reset net, so check_setup lists it as unconstrained. We
+# accept exactly those and fail on any other.
 with_output_to_variable setup_problems {
   check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -loops -generated_clocks
 }
@@ -29,10 +30,11 @@ foreach line [split $setup_problems "\n"] {
     continue
   }
   if {$in_endpoints && [regexp {^\s+(\S+)$} $line -> name]} {
-    set port [get_ports -quiet $name]
-    if {$port ne ""} {
+    set endpoint [get_ports -quiet $name]
+    if {$endpoint eq ""} { set endpoint [get_pins -quiet $name] }
+    if {$endpoint ne ""} {
       set starts {}
-      foreach start [get_fanin -to $port -startpoints_only -flat] {
+      foreach start [get_fanin -to $endpoint -startpoints_only -flat] {
         lappend starts [get_full_name $start]
       }
       if {$starts eq "rst_n"} {
@@ -51,7 +53,7 @@ if {[llength $problems]} {
   exit 1
 }
 puts "SYNTH check_setup clean: one clock, no loop, every endpoint constrained except\
-  [llength $reset_only] reset-only outputs ([lsort $reset_only])"
+  [llength $reset_only] reset-only endpoints ([lsort $reset_only])"
 
 # The L2 holds two banks of four way macros
 set macros [llength [get_cells -hierarchical -quiet -filter "ref_name == fakeram7_128x64"]]

@@ -569,6 +569,35 @@ module tb_gate;
       .test_enable(1'b0)
   );
 
+`ifdef KT_NETLIST
+  // Power-on values of the two ring registers that reset leaves alone, the last phase taken and
+  // the RESET generation. Silicon starts with some value and the interface allows any, but in
+  // the netlist they would stay X, so we force a value over the first edges of reset, where each
+  // flop samples it, and then release them.
+  initial begin
+    force dut.u_ring.\u_rx.last_phase_q = 1'b1;
+    force dut.u_ring.\generation_q[0] = 1'b1;
+    force dut.u_ring.\generation_q[1] = 1'b0;
+    force dut.u_ring.\generation_q[2] = 1'b1;
+    force dut.u_ring.\generation_q[3] = 1'b0;
+    force dut.u_ring.\generation_q[4] = 1'b0;
+    force dut.u_ring.\generation_q[5] = 1'b1;
+    force dut.u_ring.\generation_q[6] = 1'b0;
+    force dut.u_ring.\generation_q[7] = 1'b1;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    release dut.u_ring.\u_rx.last_phase_q ;
+    release dut.u_ring.\generation_q[0] ;
+    release dut.u_ring.\generation_q[1] ;
+    release dut.u_ring.\generation_q[2] ;
+    release dut.u_ring.\generation_q[3] ;
+    release dut.u_ring.\generation_q[4] ;
+    release dut.u_ring.\generation_q[5] ;
+    release dut.u_ring.\generation_q[6] ;
+    release dut.u_ring.\generation_q[7] ;
+  end
+`endif
+
   // Outputs as they stand before each rising edge. Every decision of the testbench uses these
   // copies, taken at the falling edge, so that it never races the netlist's own edge.
   reg [PORTS-1:0] s_awready_q;
@@ -931,12 +960,17 @@ module tb_gate;
   task automatic add_stream(input integer port, input world, input [7:0] sid, input [15:0] asid,
                             input [13:0] vmid, input prefetch);
     reg [39:0] descriptor;
+    reg [39:0] s2_root;
+    reg [40:0] s1_root;
     port_world[port] = world;
     port_sid[port]   = sid;
     port_asid[port]  = asid;
     port_vmid[port]  = vmid;
-    new_s2_root(port_s2_root[port]);
-    new_guest_table(port_s2_root[port], port_s1_root[port]);
+    // Icarus drops a task output into an array element, so the roots come back through locals
+    new_s2_root(s2_root);
+    new_guest_table(s2_root, s1_root);
+    port_s2_root[port] = s2_root;
+    port_s1_root[port] = s1_root;
     descriptor = stream_table[world] + 40'(32 * sid);
     table_write(descriptor, {18'h0, vmid, asid, 9'h0, 3'd1, prefetch, 3'b111});
     table_write(descriptor + 8, {35'h0, port_s1_root[port][40:12]});
@@ -1212,13 +1246,13 @@ module tb_gate;
             fail("client read data for no open read");
           end else begin
             beat = rd_beat[port][id];
-            if (s_rresp_q[port*2+:2] != 2'b00) fail("client read response not OKAY");
+            if (s_rresp_q[port*2+:2] !== 2'b00) fail("client read response not OKAY");
             if (s_rdata_q[port*128+:128] !== read_data(rd_pa[port][id], beat)) begin
               $display("  port %0d ID %0d beat %0d: %h, expected %h", port, id, beat,
                        s_rdata_q[port*128+:128], read_data(rd_pa[port][id], beat));
               fail("client read data mismatch");
             end
-            if (s_rlast_q[port] != (beat == rd_len[port][id])) fail("client RLAST misplaced");
+            if (s_rlast_q[port] !== (beat == rd_len[port][id])) fail("client RLAST misplaced");
             rd_beat[port][id] = beat + 8'd1;
             if (s_rlast_q[port]) begin
               rd_busy[port][id] = 1'b0;
@@ -1234,7 +1268,7 @@ module tb_gate;
           if (id >= IDS || !wr_busy[port][id] || !wr_data_done[port][id]) begin
             fail("client write response for no finished write");
           end else begin
-            if (s_bresp_q[port*2+:2] != 2'b00) fail("client write response not OKAY");
+            if (s_bresp_q[port*2+:2] !== 2'b00) fail("client write response not OKAY");
             wr_busy[port][id] = 1'b0;
             wr_done[port] = wr_done[port] + 1;
           end
@@ -1393,7 +1427,7 @@ module tb_gate;
           $display("  table read at %h", t_araddr_q);
           fail("table read outside the table memory");
         end
-        if (t_arformat_q[7:1] != {3'd3, 2'b01, 2'b11} || !t_arformat_q[0]) begin
+        if (t_arformat_q !== {3'd3, 2'b01, 2'b11, 1'b1}) begin
           fail("table read with a wrong size, burst, cache or protection");
         end
         table_r_id[table_r_tail%32] = t_arid_q;
@@ -1586,14 +1620,14 @@ module tb_gate;
     apb_write(1'b0, REG_CMD_OP, {28'h0, OP_SYNC});
     read_value = 32'h0;
     waited = 0;
-    while (read_value != 32'd1 && waited < 200) begin
+    while (read_value !== 32'd1 && waited < 200) begin
       apb_read(1'b0, REG_SYNC_COUNT, read_value);
       waited = waited + 1;
     end
     $display("INFO sync completed by cycle %0d, SYNC_COUNT %0d", cycle, read_value);
-    if (read_value != 32'd1) fail("sync did not complete");
+    if (read_value !== 32'd1) fail("sync did not complete");
     apb_read(1'b0, REG_CMD_STATUS, read_value);
-    if (read_value[8]) fail("CMD_STATUS.ERROR set");
+    if (read_value[8] !== 1'b0) fail("CMD_STATUS.ERROR set or unknown");
 
     run_phase(TRANSACTIONS, TRANSACTIONS, 60000);
 
