@@ -11,6 +11,9 @@ module tb_gate;
   localparam int TRANSACTIONS = 36;
   localparam int WATCHDOG = 200000;
 
+  // Width of a ring message, RING_DATA_WIDTH of kt_pkg
+  localparam int RING_WIDTH = 89;
+
   // Table memory and address map
   localparam logic [39:0] TABLE_BASE = 40'h00_4000_0000;
   localparam int TABLE_WORDS = 131072;
@@ -183,7 +186,7 @@ module tb_gate;
   // Ring looped back, as for a standalone instance
   wire ring_out_req_w;
   wire ring_in_ack_w;
-  wire [83:0] ring_out_data_w;
+  wire [RING_WIDTH-1:0] ring_out_data_w;
 
   // Interrupts and Q-Channel
   wire irq_secure_w;
@@ -566,6 +569,35 @@ module tb_gate;
       .test_enable(1'b0)
   );
 
+`ifdef KT_NETLIST
+  // Power-on values of the two ring registers that reset leaves alone, the last phase taken and
+  // the RESET generation. Silicon starts with some value and the interface allows any, but in
+  // the netlist they would stay X, so we force a value over the first edges of reset, where each
+  // flop samples it, and then release them.
+  initial begin
+    force dut.u_ring.\u_rx.last_phase_q = 1'b1;
+    force dut.u_ring.\generation_q[0] = 1'b1;
+    force dut.u_ring.\generation_q[1] = 1'b0;
+    force dut.u_ring.\generation_q[2] = 1'b1;
+    force dut.u_ring.\generation_q[3] = 1'b0;
+    force dut.u_ring.\generation_q[4] = 1'b0;
+    force dut.u_ring.\generation_q[5] = 1'b1;
+    force dut.u_ring.\generation_q[6] = 1'b0;
+    force dut.u_ring.\generation_q[7] = 1'b1;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    release dut.u_ring.\u_rx.last_phase_q ;
+    release dut.u_ring.\generation_q[0] ;
+    release dut.u_ring.\generation_q[1] ;
+    release dut.u_ring.\generation_q[2] ;
+    release dut.u_ring.\generation_q[3] ;
+    release dut.u_ring.\generation_q[4] ;
+    release dut.u_ring.\generation_q[5] ;
+    release dut.u_ring.\generation_q[6] ;
+    release dut.u_ring.\generation_q[7] ;
+  end
+`endif
+
   // Outputs as they stand before each rising edge. Every decision of the testbench uses these
   // copies, taken at the falling edge, so that it never races the netlist's own edge.
   reg [PORTS-1:0] s_awready_q;
@@ -593,8 +625,8 @@ module tb_gate;
   reg [PORTS*8-1:0] m_arlen_q;
   reg [PORTS-1:0] m_arvalid_q;
   reg [PORTS-1:0] m_rready_q;
-  reg [PORTS*23-1:0] m_awfields_q;
-  reg [PORTS*23-1:0] m_arfields_q;
+  reg [PORTS*25-1:0] m_awfields_q;
+  reg [PORTS*25-1:0] m_arfields_q;
   reg [3:0] t_arid_q;
   reg [39:0] t_araddr_q;
   reg [7:0] t_arlen_q;
@@ -607,7 +639,7 @@ module tb_gate;
   reg apb_pslverr_q;
 
   // Fields that pass through unchanged: size, burst, lock, cache, prot, QoS and user
-  function automatic [22:0] fields(input [2:0] size, input [1:0] burst, input lock,
+  function automatic [24:0] fields(input [2:0] size, input [1:0] burst, input lock,
                                    input [3:0] cache, input [2:0] prot, input [3:0] qos,
                                    input [7:0] user);
     fields = {size, burst, lock, cache, prot, qos, user};
@@ -642,7 +674,7 @@ module tb_gate;
     m_arvalid_q <= m_arvalid_w;
     m_rready_q <= m_rready_w;
     for (sample_port = 0; sample_port < PORTS; sample_port = sample_port + 1) begin
-      m_awfields_q[sample_port*23+:23] <= fields(
+      m_awfields_q[sample_port*25+:25] <= fields(
           m_awsize_w[sample_port*3+:3],
           m_awburst_w[sample_port*2+:2],
           m_awlock_w[sample_port],
@@ -651,7 +683,7 @@ module tb_gate;
           m_awqos_w[sample_port*4+:4],
           m_awuser_w[sample_port*8+:8]
       );
-      m_arfields_q[sample_port*23+:23] <= fields(
+      m_arfields_q[sample_port*25+:25] <= fields(
           m_arsize_w[sample_port*3+:3],
           m_arburst_w[sample_port*2+:2],
           m_arlock_w[sample_port],
@@ -928,12 +960,17 @@ module tb_gate;
   task automatic add_stream(input integer port, input world, input [7:0] sid, input [15:0] asid,
                             input [13:0] vmid, input prefetch);
     reg [39:0] descriptor;
+    reg [39:0] s2_root;
+    reg [40:0] s1_root;
     port_world[port] = world;
     port_sid[port]   = sid;
     port_asid[port]  = asid;
     port_vmid[port]  = vmid;
-    new_s2_root(port_s2_root[port]);
-    new_guest_table(port_s2_root[port], port_s1_root[port]);
+    // Icarus drops a task output into an array element, so the roots come back through locals
+    new_s2_root(s2_root);
+    new_guest_table(s2_root, s1_root);
+    port_s2_root[port] = s2_root;
+    port_s1_root[port] = s1_root;
     descriptor = stream_table[world] + 40'(32 * sid);
     table_write(descriptor, {18'h0, vmid, asid, 9'h0, 3'd1, prefetch, 3'b111});
     table_write(descriptor + 8, {35'h0, port_s1_root[port][40:12]});
@@ -1007,18 +1044,19 @@ module tb_gate;
   reg [3:0] tx_id[PORTS][TRANSACTIONS];
 
   // Reads and writes up to 64 bytes that never cross a 4 KiB page. Port 0 reads and writes
-  // window 1 first in each phase, so the remapped page is cached before the invalidation and
-  // used after the sync.
+  // window 1 at the start and at the end of the first phase and at the start of the second, so
+  // the remapped page is cached at the invalidation and used after the sync.
   task automatic build_transactions();
     integer port;
     integer index;
     integer window;
+    reg pinned;
     for (port = 0; port < PORTS; port = port + 1) begin
       for (index = 0; index < TRANSACTIONS; index = index + 1) begin
         tx_write[port][index] = ($random & 32'hff) < 100;
         window = $random & 3;
-        if (port == 0 && (index == 0 || index == 1 || index == FIRST_PHASE ||
-                          index == FIRST_PHASE + 1)) begin
+        pinned = index <= 1 || (index >= FIRST_PHASE - 2 && index <= FIRST_PHASE + 1);
+        if (port == 0 && pinned) begin
           window = 1;
           tx_write[port][index] = index[0];
         end
@@ -1054,7 +1092,7 @@ module tb_gate;
   reg [15:0] wr_tag[PORTS][IDS];
 
   // Progress of each port through its transactions
-  integer phase_end = 0;
+  integer phase_end[PORTS];
   integer rd_next[PORTS];
   integer wr_next[PORTS];
   integer rd_done[PORTS];
@@ -1107,6 +1145,7 @@ module tb_gate;
       rd_done[port] = 0;
       wr_done[port] = 0;
       writes_issued[port] = 0;
+      phase_end[port] = 0;
       client_w_head[port] = 0;
       client_w_tail[port] = 0;
       client_w_beat[port] = 0;
@@ -1134,7 +1173,7 @@ module tb_gate;
         if (s_arvalid[port] && s_arready_q[port]) s_arvalid[port] <= 1'b0;
         if (!s_arvalid[port] || s_arready_q[port]) begin
           index = next_index(rd_next[port], port, 1'b0);
-          if (index < phase_end && !rd_busy[port][tx_id[port][index]]) begin
+          if (index < phase_end[port] && !rd_busy[port][tx_id[port][index]]) begin
             id = tx_id[port][index];
             expected = expected_pa(port_world[port], port_sid[port], tx_addr[port][index]);
             if (expected[40]) fail("testbench has no translation for a read");
@@ -1155,7 +1194,7 @@ module tb_gate;
         if (s_awvalid[port] && s_awready_q[port]) s_awvalid[port] <= 1'b0;
         if (!s_awvalid[port] || s_awready_q[port]) begin
           index = next_index(wr_next[port], port, 1'b1);
-          if (index < phase_end && !wr_busy[port][tx_id[port][index]]) begin
+          if (index < phase_end[port] && !wr_busy[port][tx_id[port][index]]) begin
             id = tx_id[port][index];
             expected = expected_pa(port_world[port], port_sid[port], tx_addr[port][index]);
             if (expected[40]) fail("testbench has no translation for a write");
@@ -1207,13 +1246,13 @@ module tb_gate;
             fail("client read data for no open read");
           end else begin
             beat = rd_beat[port][id];
-            if (s_rresp_q[port*2+:2] != 2'b00) fail("client read response not OKAY");
+            if (s_rresp_q[port*2+:2] !== 2'b00) fail("client read response not OKAY");
             if (s_rdata_q[port*128+:128] !== read_data(rd_pa[port][id], beat)) begin
               $display("  port %0d ID %0d beat %0d: %h, expected %h", port, id, beat,
                        s_rdata_q[port*128+:128], read_data(rd_pa[port][id], beat));
               fail("client read data mismatch");
             end
-            if (s_rlast_q[port] != (beat == rd_len[port][id])) fail("client RLAST misplaced");
+            if (s_rlast_q[port] !== (beat == rd_len[port][id])) fail("client RLAST misplaced");
             rd_beat[port][id] = beat + 8'd1;
             if (s_rlast_q[port]) begin
               rd_busy[port][id] = 1'b0;
@@ -1229,7 +1268,7 @@ module tb_gate;
           if (id >= IDS || !wr_busy[port][id] || !wr_data_done[port][id]) begin
             fail("client write response for no finished write");
           end else begin
-            if (s_bresp_q[port*2+:2] != 2'b00) fail("client write response not OKAY");
+            if (s_bresp_q[port*2+:2] !== 2'b00) fail("client write response not OKAY");
             wr_busy[port][id] = 1'b0;
             wr_done[port] = wr_done[port] + 1;
           end
@@ -1248,7 +1287,7 @@ module tb_gate;
               fail("downstream read address mismatch");
             end
             if (m_arlen_q[port*8+:8] !== rd_len[port][id]) fail("downstream ARLEN changed");
-            if (m_arfields_q[port*23+:23] !== fields(
+            if (m_arfields_q[port*25+:25] !== fields(
                     3'd4,
                     2'b01,
                     1'b0,
@@ -1304,7 +1343,7 @@ module tb_gate;
               fail("downstream write address mismatch");
             end
             if (m_awlen_q[port*8+:8] !== wr_len[port][id]) fail("downstream AWLEN changed");
-            if (m_awfields_q[port*23+:23] !== fields(
+            if (m_awfields_q[port*25+:25] !== fields(
                     3'd4,
                     2'b01,
                     1'b0,
@@ -1388,7 +1427,7 @@ module tb_gate;
           $display("  table read at %h", t_araddr_q);
           fail("table read outside the table memory");
         end
-        if (t_arformat_q[7:1] != {3'd3, 2'b01, 2'b11} || !t_arformat_q[0]) begin
+        if (t_arformat_q !== {3'd3, 2'b01, 2'b11, 1'b1}) begin
           fail("table read with a wrong size, burst, cache or protection");
         end
         table_r_id[table_r_tail%32] = t_arid_q;
@@ -1467,15 +1506,18 @@ module tb_gate;
     apb_write(world, REG_CTRL, {29'h0, ctrl});
   endtask
 
-  // Runs the transactions up to end_index on every port until all have completed
-  task automatic run_phase(input integer end_index, input integer max_cycles);
+  // Runs the transactions up to first_end on port 0 and up to end_index on the others until all
+  // have completed
+  task automatic run_phase(input integer first_end, input integer end_index,
+                           input integer max_cycles);
     integer port;
     integer expected;
     integer finished;
     integer waited;
-    expected = PORTS * end_index;
-    phase_end = end_index;
-    waited = 0;
+    expected = first_end + (PORTS - 1) * end_index;
+    phase_end[0] = first_end;
+    for (port = 1; port < PORTS; port = port + 1) phase_end[port] = end_index;
+    waited   = 0;
     finished = 0;
     while (finished != expected && waited < max_cycles) begin
       @(posedge clk);
@@ -1560,7 +1602,10 @@ module tb_gate;
     program_world(1'b0, 3'b001);
     program_world(1'b1, 3'b011);
 
-    run_phase(FIRST_PHASE, 60000);
+    // Port 0 ends the first phase alone on window 1, so that its descriptor and the page stay
+    // cached up to the invalidation even at the smallest sizes
+    run_phase(FIRST_PHASE - 2, FIRST_PHASE, 60000);
+    run_phase(FIRST_PHASE, FIRST_PHASE, 2000);
 
     // Port 0 remaps window 1 to another guest page, then invalidates that page and syncs
     remap_va = window_va[0][1];
@@ -1575,16 +1620,16 @@ module tb_gate;
     apb_write(1'b0, REG_CMD_OP, {28'h0, OP_SYNC});
     read_value = 32'h0;
     waited = 0;
-    while (read_value != 32'd1 && waited < 200) begin
+    while (read_value !== 32'd1 && waited < 200) begin
       apb_read(1'b0, REG_SYNC_COUNT, read_value);
       waited = waited + 1;
     end
     $display("INFO sync completed by cycle %0d, SYNC_COUNT %0d", cycle, read_value);
-    if (read_value != 32'd1) fail("sync did not complete");
+    if (read_value !== 32'd1) fail("sync did not complete");
     apb_read(1'b0, REG_CMD_STATUS, read_value);
-    if (read_value[8]) fail("CMD_STATUS.ERROR set");
+    if (read_value[8] !== 1'b0) fail("CMD_STATUS.ERROR set or unknown");
 
-    run_phase(TRANSACTIONS, 60000);
+    run_phase(TRANSACTIONS, TRANSACTIONS, 60000);
 
     // Verdict
     repeat (20) @(posedge clk);
