@@ -157,19 +157,46 @@ Cycle  Step
 
 An L2 hit therefore adds six cycles against a budget of eight.
 
-Nothing enters the pipeline in the cycle of an invalidation apply, because
-the superpage array uses its comparators for the invalidation in the next
-cycle. An apply in a request's arbitration cycle thus holds it back by one
-cycle, and an apply in any other cycle costs nothing. With one apply a hit is
-valid downstream in cycle 7 at worst, and the second of two requests that a
-port sends back to back (a read and a write that miss together) in cycle 8.
-Applies in every other cycle leave a single hit at cycle 7 but push that
-second request to cycle 9, past the budget. Applies in every cycle hold all
-lookups back for as long as they last. From our reading of kt_inv, it cannot
-keep that up for long, because flushes come from APB writes of at least two
-cycles each, and ring arrivals and local messages each need a four-phase
-handshake on a ring link. This rate limit has not been measured. The figures
-come from the test ``apply_hit_latency`` of ``make test TESTS=tb_l2tlb``.
+The superpage array has one comparator per entry, and the match-stage search
+and the invalidation clears take turns on it. Every command except the stream
+and sync commands can clear superpage entries. From its apply such a command
+waits in a two-entry clear queue and clears in the first cycle in which the
+match stage holds no search. A lookup or install enters only when no clear
+older than the current cycle's apply will be left, so it may enter in the
+cycle of an apply, and that apply's clear then waits one cycle for it. No
+search enters in the cycle after, so every clear runs one or two cycles after
+its apply.
+
+For example, a port's read and write miss together and reach arbitration in
+cycle 2, where an apply also arrives. The read enters in cycle 2 and the
+clear takes the comparators in cycle 4, the match-stage cycle the write would
+have had. The write enters in cycle 4 instead and is valid downstream in cycle
+8. A second apply in cycle 4 does not hold the write back, because the first
+clear runs in that cycle and leaves only the new one, which runs in cycle 6.
+
+The test ``apply_hit_latency`` of ``make test TESTS=tb_l2tlb`` measures the
+downstream cycle against the budget of 8, sweeping the applies over every
+cycle from 4 cycles before the request to 4 cycles after it.
+
+=======================================  =========  =========  ===========
+Invalidation applies                     Superpage  4 KiB hit  Second of a
+                                         hit                   port's pair
+=======================================  =========  =========  ===========
+None                                     6          6          7
+One                                      6          6          8
+Two, two cycles apart                    6          6          8
+Every other cycle                        6          6          8
+Stream command in every cycle            6          6          7
+World flush of the other world in        6          6          208
+every cycle for 200 cycles
+=======================================  =========  =========  ===========
+
+Clearing commands in every cycle hold back every search after the first for
+as long as they last, because each clear needs the comparators for a cycle.
+From our reading of kt_inv, it cannot keep that up for long, because flushes
+come from APB writes of at least two cycles each, and ring arrivals and local
+messages each need a four-phase handshake on a ring link. This rate limit has
+not been measured.
 
 The L2 keeps a valid bit and a 4-bit context tag of every SRAM entry in
 flops. A 16-entry context table maps a full context to its tag, which makes
@@ -182,10 +209,14 @@ under a tag that now belongs to someone else.
 
 A flash clear reaches the valid bits at the end of the cycle after the one
 that decides it (an apply, or the allocation of a reused tag). This keeps the
-context table's compare out of the paths into the 1,024 valid flops. No set
-is read with the flashed tag in between, because nothing enters the pipeline
-in the cycle of an apply, and after an allocation the match stage holds the
-install that took the tag.
+context table's compare out of the paths into the 1,024 valid flops. A lookup
+that enters in the cycle of an apply therefore reads its set before the flash
+clear lands, and searches the superpage array before that apply's clear. Every
+context that the apply clears is of the command's world, and the apply marks
+a lookup of that world stale as it enters. Its answer goes to its requests and
+is installed nowhere, as for any lookup already in flight at an apply. After
+an allocation the match stage holds the install that took the tag, so no
+lookup reads a set with a reused tag before its flash clear lands.
 
 Area
 ~~~~
@@ -412,11 +443,13 @@ Invalidation and consistency
 
 Each unit applies an invalidation to its flop-held entries in the cycle that
 kt_inv broadcasts it, with three exceptions in the L2 and the walker. The
-superpage array and the walk caches search for the entries to clear with
-their lookup comparators in the next cycle, and the L2 valid bits take their
-flash clear in the next cycle too. Neither the L2 nor the walker starts a
-lookup in the broadcast cycle, so the cycle after it is free. A lookup
-already under way that could match a cleared entry is of the command's world,
+walk caches search for the entries to clear with their lookup comparators in
+the next cycle, the L2 superpage array one or two cycles after the broadcast,
+and the L2 valid bits take their flash clear in the next cycle. The walker
+starts no lookup in the broadcast cycle, so the cycle after it is free. The
+L2 may start a lookup in the broadcast cycle, and then none in the next cycle
+while the superpage clear waits. A lookup already under way or started in the
+broadcast cycle that could match a cleared entry is of the command's world,
 so it belongs to an L2 lookup or a walk that the broadcast makes stale, and
 every later lookup sees the cleared entries.
 

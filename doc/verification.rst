@@ -336,6 +336,15 @@ rule changed.
      - abc pdr
      - unbounded
      - proved, 4 s
+   * - ``kt_l2tlb_super`` (kt_l2tlb_super)
+     - A superpage clear never shares a cycle with a search, the clear queue
+       never overflows, clears run in apply order with the command that was
+       applied, each one or two cycles after its apply, and a search may
+       enter whenever no clear older than the current apply is left
+     - abc pdr
+     - unbounded
+     - proved, 16 s (``make formal FORMAL_JOBS="kt_l2tlb_arb
+       kt_l2tlb_super"``)
    * - ``kt_inv_queue`` (kt_inv with both bank queues and flush slots, 8
        entries each)
      - Each bank's commands leave once and in order, a world or all flush
@@ -711,6 +720,17 @@ the column names the test written for the case.
      - An address invalidation read is granted over a waiting
        demand lookup.
      - ``age_limit``, ``invalidate_window`` of ``tb_l2tlb``
+   * - ``c_search_in_apply`` (kt_l2tlb)
+     - A lookup or install searches the superpage array while the clear of
+       the apply in its entry cycle still waits.
+     - ``apply_hit_latency``, ``random`` of ``tb_l2tlb``
+   * - ``c_clear_queue_full`` (kt_l2tlb)
+     - Two superpage clears wait, the older one taking its turn.
+     - ``apply_hit_latency`` of ``tb_l2tlb``
+   * - ``c_flash_read`` (kt_l2tlb)
+     - A lookup that entered in the cycle of an apply reads its set while
+       the flash clear of its own context lands.
+     - ``random``, ``reset_traffic`` of ``tb_l2tlb``
    * - ``c_tag_reused`` (kt_l2tlb)
      - A context tag that is bound to another context is allocated
        again.
@@ -760,7 +780,9 @@ the column names the test written for the case.
      - ``ctx_not_permitted_cached`` of ``tb_ctx``
 
 With ``make JOBS=2 TESTS="tb_utlb tb_l2tlb tb_ptw tb_ctx" test`` followed by
-``make coverage``, all 28 of these points are hit.
+``make coverage``, all 28 of these points were hit before the three superpage
+clear points were added. Those three are hit by the ``tb_l2tlb`` tests named
+in their rows, each run alone.
 
 ``verilator_coverage`` counts a cover point once for every checker instance
 path. After a full ``make test`` the points above therefore appear twice, once

@@ -32,6 +32,7 @@ module kt_l2tlb
   // Pipeline registers
   logic m_valid;
   op_t m_op;
+  logic m_search;
   logic r_valid;
   op_t r_op;
   logic r_sram_read;
@@ -278,7 +279,9 @@ module kt_l2tlb
   logic inv_valid;
   logic grant_install;
   logic grant_inv;
+  logic search_free;
   logic a_valid;
+  logic a_search;
   op_t a_op;
   ctx_t a_ctx;
   logic ctx_hit;
@@ -301,11 +304,12 @@ module kt_l2tlb
   assign lookup_room = miss_in_ready
       && (int'(miss_count) + int'(lookups_in_flight) < MISS_QUEUE_DEPTH);
 
-  // Nothing enters in the cycle of an apply, because the superpage array uses its
-  // comparators for the invalidation in the next cycle
+  // Lookups and installs search the superpage array in the match stage, so they enter only
+  // when its clears leave the comparators free there. One that enters in the cycle of an
+  // apply is searched before that apply's clear, and it is stale if of the command's world.
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      lookup_valid[port] = port_req_valid[port] && lookup_room && !apply
+      lookup_valid[port] = port_req_valid[port] && lookup_room && search_free
           && !bank_block[port_req[port].addr[PAGE_SHIFT]];
       lookup_prefetch[port] = port_req[port].prefetch;
       start_stale[port] = port_req[port].stale || window[port_req[port].ctx.world]
@@ -319,13 +323,13 @@ module kt_l2tlb
   assign install_in_pipe = (m_valid && m_op.kind == OP_INSTALL)
       || (r_valid && r_op.kind == OP_INSTALL);
   assign install_waiting = install_head_valid && !install_in_pipe;
-  assign install_valid = install_waiting && !apply
+  assign install_valid = install_waiting && search_free
       && !(install_sram && bank_block[install_head.rsp.entry.vpn[0]]);
 
   assign inv_in_pipe = (m_valid && m_op.kind == OP_INV_READ)
       || (r_valid && r_op.kind == OP_INV_READ);
   assign inv_waiting = inv_pending && !inv_in_pipe;
-  assign inv_valid = inv_waiting && !apply && !bank_block[inv_vpn[0]];
+  assign inv_valid = inv_waiting && !bank_block[inv_vpn[0]];
 
   kt_l2tlb_arb u_arb (
       .clk(clk),
@@ -343,6 +347,10 @@ module kt_l2tlb
 
   assign port_req_ready = grant_lookup;
   assign a_valid = (|grant_lookup) || grant_install || grant_inv;
+
+  // Operations that search the superpage array in the match stage
+  assign a_search = ((|grant_lookup) && !a_op.req.no_merge)
+      || (grant_install && (install_sram || install_super));
 
   always_comb begin
     a_ctx = install_head.rsp.entry.ctx;
@@ -409,8 +417,13 @@ module kt_l2tlb
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) m_valid <= 1'b0;
-    else m_valid <= a_valid;
+    if (!rst_n) begin
+      m_valid  <= 1'b0;
+      m_search <= 1'b0;
+    end else begin
+      m_valid  <= a_valid;
+      m_search <= a_search;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -428,8 +441,7 @@ module kt_l2tlb
   logic [L2_WAYS-1:0] way_all;
   logic sram_read;
 
-  assign super_compare = m_valid && ((m_op.kind == OP_LOOKUP && !m_op.req.no_merge)
-      || (m_op.kind == OP_INSTALL && (m_op.write_sram || m_op.write_super)));
+  assign super_compare = m_search;
 
   // A way is a candidate when it belongs to the operation's context, or for an
   // invalidation read, to a context the command covers. A context covered only for its
@@ -606,6 +618,7 @@ module kt_l2tlb
 
   logic [L2_CTX_ENTRIES-1:0] flash_tag;
   logic [L2_CTX_ENTRIES-1:0] flash_tag_q;
+  logic super_clear_waiting;
   logic [L2_WAYS-1:0] install_way_select;
   logic [L2_BANKS-1:0] bank_enable;
   logic [L2_BANKS-1:0] bank_write;
@@ -619,9 +632,8 @@ module kt_l2tlb
 
   // A reused tag loses its old entries when it is allocated. Flash clears reach the valid
   // bits one cycle late, which keeps the context table's compare out of the paths to the
-  // 1,024 valid flops. No set is read with a flashed tag in that cycle, because the match
-  // stage is empty after an apply and holds the install that took the tag after an
-  // allocation.
+  // 1,024 valid flops. A set read with a flashed tag in that cycle belongs to a lookup that
+  // entered in the apply cycle and is stale, or to the install that took a reused tag.
   always_comb begin
     flash_tag = ctx_flash;
     if (allocate) flash_tag[allocate_tag] = 1'b1;
@@ -669,7 +681,10 @@ module kt_l2tlb
       .write_valid(super_write),
       .write_entry(install_head.rsp.entry),
       .apply(apply),
-      .cmd(cmd)
+      .cmd(cmd),
+      .search_next(a_search),
+      .search_free(search_free),
+      .clear_waiting(super_clear_waiting)
   );
 
   for (genvar bank = 0; bank < L2_BANKS; bank++) begin : g_bank
@@ -732,5 +747,5 @@ module kt_l2tlb
   end
 
   assign idle = !(|request_busy) && !install_head_valid && !m_valid && !r_valid
-      && !(|fill_valid_q) && !inv_pending;
+      && !(|fill_valid_q) && !inv_pending && !super_clear_waiting;
 endmodule

@@ -1,6 +1,7 @@
-// Fully associative 2 MiB and 1 GiB entries in flops with tree pseudo-LRU. One
-// comparator per entry serves the match-stage search and, in the cycle after an apply,
-// the invalidation, so the pipeline must leave the match stage empty in that cycle.
+// Fully associative 2 MiB and 1 GiB entries in flops with tree pseudo-LRU. One comparator
+// per entry serves both the match-stage search and the invalidation clears, which take
+// turns. An applied command waits in a two-entry queue and clears in the first cycle
+// without a search, one or two cycles after its apply.
 module kt_l2tlb_super
   import kt_pkg::*;
   import kt_l2tlb_pkg::*;
@@ -32,9 +33,12 @@ module kt_l2tlb_super
     input logic write_valid,
     input entry_t write_entry,
 
-    // Invalidation, cleared in the next cycle
+    // Invalidation
     input logic apply,
-    input inv_cmd_t cmd
+    input inv_cmd_t cmd,
+    input logic search_next,
+    output logic search_free,
+    output logic clear_waiting
 );
   localparam int NODES = L2_SUPER_ENTRIES;
 
@@ -44,8 +48,11 @@ module kt_l2tlb_super
   logic [NODES-1:1] lru;
   logic [NODES-1:1] lru_next;
 
-  logic inv_valid;
-  inv_cmd_t inv_cmd;
+  logic clear_push;
+  logic clear_turn;
+  logic [1:0] clear_count;
+  logic [1:0] clear_count_next;
+  inv_cmd_t clear_cmd[2];
   logic [L2_SUPER_ENTRIES-1:0] match;
   logic [L2_SUPER_ENTRIES-1:0] inv_hit;
   logic [L2_SUPER_ENTRIES-1:0] target;
@@ -53,15 +60,34 @@ module kt_l2tlb_super
   logic [SUPER_INDEX_WIDTH-1:0] touch_index;
   logic [2*LEVEL_BITS+SID_WIDTH-1:0] unused_fields;
 
-  assign unused_fields = {compare_vpn[LEVEL_BITS-1:0], inv_cmd.vpn[LEVEL_BITS-1:0], inv_cmd.sid};
+  assign unused_fields = {
+    compare_vpn[LEVEL_BITS-1:0], clear_cmd[0].vpn[LEVEL_BITS-1:0], clear_cmd[0].sid
+  };
+
+  // Clear queue. A search may enter only when no clear is left but the one of this cycle's
+  // apply, so a clear waits behind at most one search and the queue holds at most two.
+  assign clear_push = apply && cmd.op inside {CMD_INV_S1_ADDR, CMD_INV_S1_ADDR_VMID,
+      CMD_INV_S2_ADDR, CMD_INV_ASID, CMD_INV_VMID, CMD_INV_WORLD, CMD_INV_ALL};
+  assign clear_count_next = clear_count - 2'(clear_turn) + 2'(clear_push);
+  assign search_free = clear_count == 2'(clear_turn);
+  assign clear_waiting = clear_count != '0;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) inv_valid <= 1'b0;
-    else inv_valid <= apply;
+    if (!rst_n) begin
+      clear_count <= '0;
+      clear_turn  <= 1'b0;
+    end else begin
+      clear_count <= clear_count_next;
+      clear_turn  <= clear_count_next != '0 && !search_next;
+    end
   end
 
   always_ff @(posedge clk) begin
-    inv_cmd <= cmd;
+    if (clear_turn) clear_cmd[0] <= clear_cmd[1];
+    if (clear_push) begin
+      if (clear_count == 2'(clear_turn)) clear_cmd[0] <= cmd;
+      else clear_cmd[1] <= cmd;
+    end
   end
 
   // Compare operand and the fields that take part. A search compares every field,
@@ -69,7 +95,6 @@ module kt_l2tlb_super
   // its scope names.
   ctx_t key_ctx;
   logic [VPN_WIDTH-1:LEVEL_BITS] key_vpn;
-  logic clearing;
   logic key_world;
   logic key_enables;
   logic key_vmid;
@@ -80,26 +105,23 @@ module kt_l2tlb_super
   always_comb begin
     key_ctx = compare_ctx;
     key_vpn = compare_vpn[VPN_WIDTH-1:LEVEL_BITS];
-    clearing = 1'b0;
     key_world = 1'b1;
     key_enables = 1'b1;
     key_vmid = 1'b1;
     key_asid = !compare_global;
     key_page = 1'b1;
     key_1g = compare_size == PAGE_1G;
-    if (inv_valid) begin
-      key_ctx.world = inv_cmd.world;
-      key_ctx.vmid = inv_cmd.vmid;
-      key_ctx.asid = inv_cmd.asid;
-      key_vpn = inv_cmd.vpn[VPN_WIDTH-1:LEVEL_BITS];
-      clearing = inv_cmd.op inside {CMD_INV_S1_ADDR, CMD_INV_S1_ADDR_VMID, CMD_INV_S2_ADDR,
-          CMD_INV_ASID, CMD_INV_VMID, CMD_INV_WORLD, CMD_INV_ALL};
-      key_world = inv_cmd.op != CMD_INV_ALL;
+    if (clear_turn) begin
+      key_ctx.world = clear_cmd[0].world;
+      key_ctx.vmid = clear_cmd[0].vmid;
+      key_ctx.asid = clear_cmd[0].asid;
+      key_vpn = clear_cmd[0].vpn[VPN_WIDTH-1:LEVEL_BITS];
+      key_world = clear_cmd[0].op != CMD_INV_ALL;
       key_enables = 1'b0;
-      key_vmid = inv_cmd.op inside {CMD_INV_S1_ADDR, CMD_INV_S1_ADDR_VMID, CMD_INV_S2_ADDR,
+      key_vmid = clear_cmd[0].op inside {CMD_INV_S1_ADDR, CMD_INV_S1_ADDR_VMID, CMD_INV_S2_ADDR,
           CMD_INV_ASID, CMD_INV_VMID};
-      key_asid = inv_cmd.op inside {CMD_INV_S1_ADDR, CMD_INV_ASID};
-      key_page = inv_cmd.op inside {CMD_INV_S1_ADDR, CMD_INV_S1_ADDR_VMID};
+      key_asid = clear_cmd[0].op inside {CMD_INV_S1_ADDR, CMD_INV_ASID};
+      key_page = clear_cmd[0].op inside {CMD_INV_S1_ADDR, CMD_INV_S1_ADDR_VMID};
       key_1g = 1'b0;
     end
   end
@@ -112,7 +134,7 @@ module kt_l2tlb_super
   always_comb begin
     for (int entry = 0; entry < L2_SUPER_ENTRIES; entry++) begin
       logic whole_gib;
-      whole_gib = inv_valid ? entries[entry].s1_size == PAGE_1G
+      whole_gib = clear_turn ? entries[entry].s1_size == PAGE_1G
           : (entries[entry].size == PAGE_1G || key_1g);
       match[entry] = valid[entry]
           && (!key_world || entries[entry].ctx.world == key_ctx.world)
@@ -128,7 +150,7 @@ module kt_l2tlb_super
   end
 
   assign compare_hit = compare_valid ? match : '0;
-  assign inv_hit = clearing ? match : '0;
+  assign inv_hit = clear_turn ? match : '0;
 
   // One-hot read
   always_comb begin

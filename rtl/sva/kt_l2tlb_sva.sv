@@ -22,6 +22,16 @@ module kt_l2tlb_sva
     input walk_rsp_t walk_rsp,
 
     // Pipeline
+    input logic m_valid,
+    input op_kind_e m_kind,
+    input logic [PORT_WIDTH-1:0] m_port,
+    input logic [PEND_TAG_WIDTH-1:0] m_request_tag,
+    input logic m_world,
+    input logic m_tag_valid,
+    input logic [L2_CTX_TAG_WIDTH-1:0] m_tag,
+    input logic m_search,
+    input logic [NUM_PORTS-1:0][PEND_TAGS-1:0] request_stale,
+    input logic install_write,
     input logic miss_push,
     input logic miss_in_ready,
     input logic r_valid,
@@ -52,6 +62,13 @@ module kt_l2tlb_sva
     input logic [L2_SUPER_ENTRIES-1:0] super_valid,
     input entry_t super_entries[L2_SUPER_ENTRIES],
     input logic [L2_SUPER_ENTRIES-1:0] super_written,
+    input logic clear_push,
+    input logic clear_turn,
+    input logic [1:0] clear_count,
+    input inv_cmd_t clear_head,
+
+    // Flash clear landing on the valid bits
+    input logic [L2_CTX_ENTRIES-1:0] flash_tag_q,
 
     // Cover point sources
     input logic apply_address,
@@ -299,10 +316,64 @@ module kt_l2tlb_sva
   assert property (@(posedge clk) disable iff (!rst_n) super_written != '0 |-> !super_duplicate)
   else $error("kt_l2tlb: superpage entry %0d overlaps another valid entry", written_slot);
 
+  // Superpage clears and searches take turns on one comparator per entry. A clear waits
+  // behind at most one search, the one that entered in its apply cycle, and that search is
+  // stale when of the command's world.
+  logic clear_push_q;
+  logic clear_covers_m;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) clear_push_q <= 1'b0;
+    else clear_push_q <= clear_push;
+  end
+
+  assign clear_covers_m = clear_count != '0
+      && (clear_head.op == CMD_INV_ALL || clear_head.world == m_world);
+
+  a_clear_turn_free :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_turn |-> !m_search)
+  else $error("kt_l2tlb: superpage clear and search in one cycle");
+
+  a_clear_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_count != 2'd3 && (clear_count != 2'd2 || clear_turn))
+  else $error("kt_l2tlb: superpage clear queue overflow");
+
+  a_search_after_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) m_search |-> clear_count == 2'(clear_push_q))
+  else $error("kt_l2tlb: search ahead of an older superpage clear");
+
+  a_search_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_search && m_kind == OP_LOOKUP && clear_covers_m |-> request_stale[m_port][m_request_tag])
+  else $error("kt_l2tlb: lookup searched before its world's clear without the stale mark");
+
+  a_install_before_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_search && m_kind == OP_INSTALL && clear_covers_m |=> !install_write)
+  else $error("kt_l2tlb: install searched before its world's clear and was written");
+
+  // A set read in the cycle that a flash clear lands is a lookup that the apply made stale
+  a_flash_read_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_valid && m_kind == OP_LOOKUP && m_tag_valid && flash_tag_q[m_tag]
+      |-> request_stale[m_port][m_request_tag])
+  else $error("kt_l2tlb: lookup read a set with a flashed tag without the stale mark");
+
   // Cover points
   c_super_hit_sram_off :
   cover property (@(posedge clk) disable iff (!rst_n)
       r_valid && r_kind == OP_LOOKUP && r_super_hit != '0 && !r_sram_read);
+
+  c_search_in_apply :
+  cover property (@(posedge clk) disable iff (!rst_n) m_search && clear_count != '0);
+
+  c_clear_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) clear_count == 2'd2);
+
+  c_flash_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_valid && m_kind == OP_LOOKUP && m_tag_valid && flash_tag_q[m_tag]);
 
   c_tag_reused :
   cover property (@(posedge clk) disable iff (!rst_n) allocate && ctx_valid[allocate_tag]);

@@ -1737,11 +1737,40 @@ module tb_l2tlb;
     command_of.vpn = vpn;
   endfunction
 
+  // One apply, or two applies two cycles apart, at each offset around the request, with every
+  // downstream cycle checked against the budget
+  task automatic sweep_applies(int number, string name, ctx_t ctx, logic [VPN_WIDTH-1:0] vpns[$],
+                               inv_cmd_t command, int applies, inout int worst);
+    string line;
+    string what;
+    int latency;
+    line = "";
+    what = $sformatf("%0d %s apply%s", applies, command.op.name(),
+                     applies > 1 ? "s two cycles apart" : "");
+    for (int offset = -4; offset <= HIT_LATENCY + 1; offset++) begin
+      timed_hits(number, ctx, vpns, command, offset, offset + 2 * (applies - 1), 2, latency);
+      line = {line, $sformatf(" %0d", REQUEST_CYCLE + latency + 1)};
+      if (latency > worst) worst = latency;
+      if (REQUEST_CYCLE + latency + 1 > DOWNSTREAM_BUDGET)
+        fail($sformatf(
+             "%s with %s from offset %0d: downstream VALID in cycle %0d",
+             name,
+             what,
+             offset,
+             REQUEST_CYCLE + latency + 1
+             ));
+    end
+    $display("INFO apply_hit_latency %s, %s from offsets -4 to %0d: downstream cycle%s", name,
+             what, HIT_LATENCY + 1, line);
+  endtask
+
   // Hit latency with invalidation traffic, counted as the budget counts it: the request is
   // first seen in cycle 2 and downstream VALID follows the fill by one cycle. One apply at any
-  // offset must keep a superpage hit, a 4 KiB hit and the second of two requests of one port
-  // (a read and a write that miss together) within the budget. Applies in every cycle hold
-  // lookups back for as long as they last, which is measured and reported.
+  // offset, two applies two cycles apart at any offset, and applies in every other cycle must
+  // keep a superpage hit, a 4 KiB hit and the second of two requests of one port (a read and
+  // a write that miss together) within the budget. So must applies in every cycle of a command
+  // that clears nothing in the L2. Applies in every cycle of a command that clears may hold
+  // lookups back only while they last, and the figure is reported.
   task automatic test_apply_hit_latency();
     ctx_t ctx;
     logic [VPN_WIDTH-1:0] cases[3][$];
@@ -1751,6 +1780,7 @@ module tb_l2tlb;
     int worst;
     int latency;
     int burst;
+    int phase;
     start_test("apply_hit_latency");
     ctx = context_of(0, 3, 9);
     cases[0].push_back(page(1, 6, 0));
@@ -1773,38 +1803,52 @@ module tb_l2tlb;
              "%s alone took %0d cycles, expected %0d", names[number], latency, alone[number]));
       worst = latency;
       foreach (commands[kind]) begin
-        string line;
-        line = "";
-        for (int offset = -4; offset <= HIT_LATENCY + 1; offset++) begin
-          timed_hits(number, ctx, cases[number], commands[kind], offset, offset, 1, latency);
-          line = {line, $sformatf(" %0d", REQUEST_CYCLE + latency + 1)};
-          if (latency > worst) worst = latency;
-          if (REQUEST_CYCLE + latency + 1 > DOWNSTREAM_BUDGET)
-            fail($sformatf(
-                 "%s with a %s apply at offset %0d: downstream VALID in cycle %0d",
-                 names[number],
-                 commands[kind].op.name(),
-                 offset,
-                 REQUEST_CYCLE + latency + 1
-                 ));
-        end
-        $display("INFO apply_hit_latency %s, %s apply at offsets -4 to %0d: downstream cycle%s",
-                 names[number], commands[kind].op.name(), HIT_LATENCY + 1, line);
+        sweep_applies(number, names[number], ctx, cases[number], commands[kind], 1, worst);
       end
       $display("MEASURE tb_l2tlb %s_one_apply downstream cycle %0d target %0d", names[number],
                REQUEST_CYCLE + worst + 1, DOWNSTREAM_BUDGET);
 
-      // Applies in every other cycle leave a free cycle for each lookup
-      timed_hits(number, ctx, cases[number], commands[1], -6, 20, 2, latency);
-      $display("MEASURE tb_l2tlb %s_apply_every_2nd_cycle downstream cycle %0d", names[number],
-               REQUEST_CYCLE + latency + 1);
+      // Two applies two cycles apart
+      worst = alone[number];
+      foreach (commands[kind]) begin
+        sweep_applies(number, names[number], ctx, cases[number], commands[kind], 2, worst);
+      end
+      $display("MEASURE tb_l2tlb %s_two_applies downstream cycle %0d target %0d", names[number],
+               REQUEST_CYCLE + worst + 1, DOWNSTREAM_BUDGET);
 
-      // Applies in every cycle
+      // Applies in every other cycle, in both phases against the request
+      worst = 0;
+      for (phase = 0; phase < 2; phase++) begin
+        timed_hits(number, ctx, cases[number], commands[2], -6 + phase, 20, 2, latency);
+        if (latency > worst) worst = latency;
+        if (REQUEST_CYCLE + latency + 1 > DOWNSTREAM_BUDGET)
+          fail($sformatf(
+               "%s with applies in every other cycle from offset %0d: downstream VALID in cycle %0d",
+               names[number],
+               -6 + phase,
+               REQUEST_CYCLE + latency + 1
+               ));
+      end
+      $display("MEASURE tb_l2tlb %s_apply_every_2nd_cycle downstream cycle %0d target %0d",
+               names[number], REQUEST_CYCLE + worst + 1, DOWNSTREAM_BUDGET);
+
+      // Applies in every cycle, of a command without anything to clear in the L2 and of one
+      // that clears
       burst = 200;
       timed_hits(number, ctx, cases[number], commands[1], -6, burst, 1, latency);
+      $display("MEASURE tb_l2tlb %s_stream_apply_every_cycle_%0d downstream cycle %0d target %0d",
+               names[number], burst, REQUEST_CYCLE + latency + 1, DOWNSTREAM_BUDGET);
+      if (REQUEST_CYCLE + latency + 1 > DOWNSTREAM_BUDGET)
+        fail($sformatf(
+             "%s under %0d cycles of stream applies: downstream VALID in cycle %0d",
+             names[number],
+             burst,
+             REQUEST_CYCLE + latency + 1
+             ));
+      timed_hits(number, ctx, cases[number], commands[2], -6, burst, 1, latency);
       $display("MEASURE tb_l2tlb %s_apply_every_cycle_%0d downstream cycle %0d", names[number],
                burst, REQUEST_CYCLE + latency + 1);
-      if (latency != burst + 1 + alone[number])
+      if (latency > burst + 1 + alone[number])
         fail($sformatf(
              "%s under %0d cycles of applies took %0d cycles", names[number], burst, latency));
     end
