@@ -176,20 +176,22 @@ clear runs in that cycle and leaves only the new one, which runs in cycle 6.
 
 The test ``apply_hit_latency`` of ``make test TESTS=tb_l2tlb`` measures the
 downstream cycle against the budget of 8, sweeping the applies over every
-cycle from 4 cycles before the request to 4 cycles after it.
+cycle from 4 cycles before the request to 4 cycles after it. The commands are
+an address invalidation of another page of the request's world, a stream
+invalidation and a world flush of the other world, and the worst of the three
+is given.
 
-=======================================  =========  =========  ===========
-Invalidation applies                     Superpage  4 KiB hit  Second of a
-                                         hit                   port's pair
-=======================================  =========  =========  ===========
-None                                     6          6          7
-One                                      6          6          8
-Two, two cycles apart                    6          6          8
-Every other cycle                        6          6          8
-Stream command in every cycle            6          6          7
-World flush of the other world in        6          6          208
-every cycle for 200 cycles
-=======================================  =========  =========  ===========
+============================================  =========  =====  ===========
+Invalidation applies                          Superpage  4 KiB  Second of a
+                                              hit        hit    port's pair
+============================================  =========  =====  ===========
+None                                          6          6      7
+One                                           6          6      8
+Two, two cycles apart                         6          6      8
+Every other cycle                             6          6      8
+Stream command in every cycle                 6          6      7
+World flush in every cycle, 200 cycles        6          6      208
+============================================  =========  =====  ===========
 
 Clearing commands in every cycle hold back every search after the first for
 as long as they last, because each clear needs the comparators for a cycle.

@@ -782,7 +782,11 @@ the column names the test written for the case.
 With ``make JOBS=2 TESTS="tb_utlb tb_l2tlb tb_ptw tb_ctx" test`` followed by
 ``make coverage``, all 28 of these points were hit before the three superpage
 clear points were added. Those three are hit by the ``tb_l2tlb`` tests named
-in their rows, each run alone.
+in their rows, each run alone. Of the top-level tests, ``l2_hit_under_inv``,
+``rand_inv_sync``, ``inv_walk_accept_race``, ``inv_port_queue_race`` and
+``rand_mixed`` were run with them. They hit ``c_search_in_apply`` and
+``c_flash_read`` but not ``c_clear_queue_full``, and the rest of the
+top-level suite has not been run since they were added.
 
 ``verilator_coverage`` counts a cover point once for every checker instance
 path. After a full ``make test`` the points above therefore appear twice, once
