@@ -245,6 +245,18 @@ Total             133,979  107,000  13,877  Area 20,228 µm² before, 16,477 µm
                                             the eight macros (2,752 µm²) included
 ================  =======  =======  ======  ==========================================
 
+The clear queue of the superpage array (see the pipeline above) was
+synthesized with ``make synth SYNTH_TOP=kt_l2tlb`` and compared with a run of
+the same target on the RTL before it. kt_l2tlb_super grew from 26,795 to
+27,121 cells. The metadata, whose RTL did not change, came out 2,079 cells
+smaller in the second run, so the unit fell from 107,000 to 105,163 cells. The
+worst slack rose from +140.2 ps to +198.9 ps, in both runs at the output of
+the fill stale mark. The worst path from flop to flop now starts at the flop
+that gives a clear its turn, which also selects the compare operand of all 64
+entries, and runs through arbitration into the context table, 36 logic levels
+at +638.4 ps. Before the queue it started at the match-stage operation
+register, at +799.5 ps.
+
 The match stage used to read the flop state of a group of eight sets (216
 bits through a 128-way select) and narrow it to one set in the read stage.
 It now reads the one set it needs, 23 bits through a 256-way select. The
