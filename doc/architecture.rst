@@ -248,14 +248,14 @@ Total             133,979  107,000  13,877  Area 20,228 µm² before, 16,477 µm
 The clear queue of the superpage array (see the pipeline above) was
 synthesized with ``make synth SYNTH_TOP=kt_l2tlb`` and compared with a run of
 the same target on the RTL before it. kt_l2tlb_super grew from 26,795 to
-27,121 cells. The metadata, whose RTL did not change, came out 2,079 cells
-smaller in the second run, so the unit fell from 107,000 to 105,163 cells. The
+27,091 cells. The metadata, whose RTL did not change, came out 2,170 cells
+smaller in the second run, so the unit fell from 107,000 to 105,042 cells. The
 worst slack rose from +140.2 ps to +198.9 ps, in both runs at the output of
-the fill stale mark. The worst path from flop to flop now starts at the flop
-that gives a clear its turn, which also selects the compare operand of all 64
-entries, and runs through arbitration into the context table, 36 logic levels
-at +638.4 ps. Before the queue it started at the match-stage operation
-register, at +799.5 ps.
+the fill stale mark, and the worst path from flop to flop runs from the
+match-stage operation register into the context table in both, at +799.5 ps
+before and +775.4 ps after. ``search_free`` has a flop of its own for this.
+Derived from ``clear_turn``, which selects the compare operand of all 64
+entries, it started a path of 36 logic levels at +638.4 ps in an earlier run.
 
 The match stage used to read the flop state of a group of eight sets (216
 bits through a 128-way select) and narrow it to one set in the read stage.

@@ -340,10 +340,10 @@ rule changed.
      - A superpage clear never shares a cycle with a search, the clear queue
        never overflows, clears run in apply order with the command that was
        applied, each one or two cycles after its apply, and a search may
-       enter whenever no clear older than the current apply is left
+       enter exactly when no clear older than the current apply is left
      - abc pdr
      - unbounded
-     - proved, 16 s (``make formal FORMAL_JOBS="kt_l2tlb_arb
+     - proved, 23 s (``make formal FORMAL_JOBS="kt_l2tlb_arb
        kt_l2tlb_super"``)
    * - ``kt_inv_queue`` (kt_inv with both bank queues and flush slots, 8
        entries each)

@@ -94,6 +94,7 @@ module kt_l2tlb_super_formal
       assert (dut.clear_count == reference_count);
       assert (clear_waiting == (reference_count != '0));
       assert (!(dut.clear_turn && search_q));
+      assert (search_free == (dut.clear_count == 2'(dut.clear_turn)));
       if (dut.clear_turn) begin
         assert (reference_count != '0);
         assert (dut.clear_cmd[0] == reference_cmd[reference_head]);

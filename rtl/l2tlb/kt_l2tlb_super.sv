@@ -66,19 +66,22 @@ module kt_l2tlb_super
 
   // Clear queue. A search may enter only when no clear is left but the one of this cycle's
   // apply, so a clear waits behind at most one search and the queue holds at most two.
+  // search_free has a flop of its own, because clear_turn fans out to the compare operand
+  // of every entry and its buffer tree would lengthen the arbitration path.
   assign clear_push = apply && cmd.op inside {CMD_INV_S1_ADDR, CMD_INV_S1_ADDR_VMID,
       CMD_INV_S2_ADDR, CMD_INV_ASID, CMD_INV_VMID, CMD_INV_WORLD, CMD_INV_ALL};
   assign clear_count_next = clear_count - 2'(clear_turn) + 2'(clear_push);
-  assign search_free = clear_count == 2'(clear_turn);
   assign clear_waiting = clear_count != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clear_count <= '0;
       clear_turn  <= 1'b0;
+      search_free <= 1'b1;
     end else begin
       clear_count <= clear_count_next;
       clear_turn  <= clear_count_next != '0 && !search_next;
+      search_free <= clear_count_next == '0 || (clear_count_next == 2'd1 && !search_next);
     end
   end
 
