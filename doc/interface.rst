@@ -659,6 +659,12 @@ combinational, so it works with the clock stopped. The raw ring levels are used,
 their synchronized values, because both are low at rest and a request that
 arrives as quiescence is accepted must still wake the clock.
 
+A requester may raise VALID or PSEL after the accept and before the controller
+has stopped the clock. That request waits at the closed port and holds QACTIVE
+high from the moment the clock stops, so the controller starts the clock again
+at once. With the clock stopped the instance holds no work, and QACTIVE equals
+the OR of the raw terms above.
+
 A reset returns the Q-Channel to RUN. If ``qreqn`` is low when reset ends,
 the instance takes it as a new request and answers it as above.
 

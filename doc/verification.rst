@@ -43,11 +43,14 @@ accept it clears the gate, so ``clk`` stops low at the next falling edge, and
 once QACTIVE rises it waits a few cycles of ``clk_free``, lets ``clk`` start
 again with a rising edge and then raises QREQn, as the Q-Channel requires.
 While ``clk`` is stopped the controller samples QACTIVE one time unit after
-every edge of ``clk_free`` and fails the test unless it equals the raw
-``ring_in_req`` or ``ring_out_ack``, because a stopped instance holds no
-work. A mismatch is sampled again one unit later before it fails, because a
-term that changes in the sampling unit may not have reached QACTIVE yet. The clients, memories and APB requester run on ``clk`` and stop with
-it, so only the ring can wake a stopped instance in these tests.
+every edge of ``clk_free`` and fails the test unless it equals the OR of the
+raw client VALIDs, PSEL, ``ring_in_req`` and ``ring_out_ack``, because a
+stopped instance holds no work. A mismatch is sampled again one unit later
+before it fails, because a term that changes in the sampling unit may not have
+reached QACTIVE yet. The clients, memories and APB requester run on ``clk``
+and stop with it. Only the ring can move while the clock is stopped, but a
+client or the APB requester can raise VALID or PSEL in the two cycles between
+the accept and the stop and so wake the instance as soon as it stops.
 
 The ring model runs its three nodes on ``neighbour_clk``, which is ``clk``
 itself unless a test calls ``set_neighbour_clock`` with a ratio to the

@@ -299,20 +299,29 @@ int unsigned qcc_timed_restarts = 0;
 longint qcc_stop_cycles = 0;
 bit qcc_stopped = 1'b0;
 
-// While clk is stopped nothing in the instance can hold work, so QACTIVE must equal the raw wake
-// terms that can still move: the ring links, from the neighbours' own clocks. A term that changes
-// in the sampling time unit may not have reached QACTIVE yet, so a mismatch is sampled again one
-// unit later before it fails.
+// While clk is stopped the instance holds no work, so QACTIVE must equal its raw wake terms. A
+// client VALID or PSEL raised between the accept and the stop stays high through the stop, and the
+// ring links can still move on the neighbours' own clocks. A term that changes in the sampling time
+// unit may not have reached QACTIVE yet, so a mismatch is sampled again one unit later before it
+// fails.
 function automatic bit qcc_qactive_matches();
-  return qactive == (ring_in_req || ring_out_ack || ring_out_ack_wake);
+  return qactive == ((|qch_requesting) || apb_psel || ring_in_req || ring_out_ack ||
+                     ring_out_ack_wake);
 endfunction
 
 task automatic qcc_check_qactive(string where);
   if (qcc_qactive_matches()) return;
   #1;
   if (qcc_qactive_matches()) return;
-  qch_fail($sformatf("QACTIVE %0d %s with ring_in req %0d and ring_out ack %0d", qactive, where,
-                     ring_in_req, ring_out_ack || ring_out_ack_wake));
+  qch_fail($sformatf(
+           "QACTIVE %0d %s with client VALID %0d, PSEL %0d, ring_in req %0d and ring_out ack %0d",
+           qactive,
+           where,
+           |qch_requesting,
+           apb_psel,
+           ring_in_req,
+           ring_out_ack || ring_out_ack_wake
+           ));
 endtask
 
 // One request. Returns 1 when it was accepted, in which case the clock has been stopped and
