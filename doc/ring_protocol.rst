@@ -318,6 +318,18 @@ An epoch is therefore not entered again while it still counts older work. An
 address invalidation counts as applied only when the L2 has cleared its set
 (see `Address invalidations in the L2`_).
 
+Work that counts in an epoch must end in bounded time once that epoch is
+left, or the drain waits for as long as the work does. A next-page prefetch
+that has not yet taken a pending-page tag is the one case where this needs
+care. It reaches the tag table only in a cycle when neither queue of its port
+has a retry waiting, and under steady misses with every tag in use that cycle
+may not come for as long as the client keeps missing. The port therefore
+drops such a prefetch when its epoch is left, which is always safe because
+nothing waits for a prefetch. The reduced-size build showed this first, since
+its four tags per port stay full under the random tests, but eight tags fill
+in the same way under a heavier miss load (``prefetch_left_epoch`` in
+``tb_utlb``).
+
 Reset of one node
 -----------------
 

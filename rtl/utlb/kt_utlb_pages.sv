@@ -126,6 +126,8 @@ module kt_utlb_pages
   logic p2_valid;
   lookup_t p2_lookup;
   logic p2_epoch;
+  logic p1_left;
+  logic p2_left;
   logic p2_to_other;
   logic p1_to_p2;
   logic p1_free;
@@ -250,9 +252,10 @@ module kt_utlb_pages
     other_drop  = 1'b0;
     if (other_valid) begin
       if (other_prefetch) begin
-        // A prefetch of a page that is cached, pending or has no free slot is dropped. The
-        // micro-TLB probe waits while an apply or a fill has the search port.
-        if ((other_same & ~slot_stale) != '0 || reserve_onehot == '0 || other_marked) begin
+        // A prefetch of a page that is cached or pending, with no free slot or of a left epoch
+        // is dropped. The micro-TLB probe waits while an apply or a fill has the search port.
+        if ((other_same & ~slot_stale) != '0 || reserve_onehot == '0 || other_marked ||
+            other_epoch != inv_epoch) begin
           other_drop = 1'b1;
         end else if (probe_ready && probe_hit) begin
           other_drop = 1'b1;
@@ -286,7 +289,7 @@ module kt_utlb_pages
   end
   assign ar_retry_take = load_ar_retry;
   assign aw_retry_take = load_aw_retry;
-  assign p2_to_other = p2_valid && !other_valid && !ar_retry_valid && !aw_retry_valid;
+  assign p2_to_other = p2_valid && !p2_left && !other_valid && !ar_retry_valid && !aw_retry_valid;
   assign other_load = load_ar_retry || load_aw_retry || p2_to_other;
 
   always_ff @(posedge clk) begin
@@ -338,6 +341,12 @@ module kt_utlb_pages
   assign install_prefetch.s2_root = slot_lookup[fill_tag].s2_root;
   assign install_prefetch.sid = slot_lookup[fill_tag].sid;
 
+  // A prefetch of an epoch that a drain has left is dropped where it waits. The second path
+  // takes a prefetch only when no retry waits, so under steady misses it can wait for as long
+  // as they last, and the drain with it.
+  assign p1_left = p1_epoch != inv_epoch;
+  assign p2_left = p2_epoch != inv_epoch;
+
   // Prefetch stage 1 takes one page per cycle: install first, then read, then write
   assign p1_to_p2 = p1_valid && (!p2_valid || p2_to_other);
   assign p1_free = !p1_valid || p1_to_p2;
@@ -375,15 +384,17 @@ module kt_utlb_pages
     end else begin
       if (install_prefetch_accept || ar_prefetch_accept || aw_prefetch_accept) begin
         p1_valid <= 1'b1;
-      end else if (p1_to_p2 || (inv_apply && inv_marks_world(inv_cmd, p1.ctx.world))) begin
+      end else if (p1_to_p2 || p1_left || (inv_apply && inv_marks_world(
+              inv_cmd, p1.ctx.world
+          ))) begin
         p1_valid <= 1'b0;
       end
 
-      if (p1_to_p2 && !p1_target[VPN_WIDTH] && !(inv_apply && inv_marks_world(
+      if (p1_to_p2 && !p1_left && !p1_target[VPN_WIDTH] && !(inv_apply && inv_marks_world(
               inv_cmd, p1.ctx.world
           ))) begin
         p2_valid <= 1'b1;
-      end else if (p2_to_other || (inv_apply && inv_marks_world(
+      end else if (p2_to_other || p2_left || (inv_apply && inv_marks_world(
               inv_cmd, p2_lookup.ctx.world
           ))) begin
         p2_valid <= 1'b0;

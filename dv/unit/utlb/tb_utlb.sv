@@ -1761,6 +1761,88 @@ module tb_utlb;
     if (count_l2(1'b1) != 0) fail("prefetch with the world's prefetch switched off");
   endtask
 
+  // A prefetch that started before an epoch bump must not hold the drain of the left epoch
+  // while retries of the new epoch keep the second path of the pending pages busy. SID 2
+  // shares the main context without prefetch, and its pages answer slowly to keep every
+  // pending tag in use. Reads and writes share the tags, so both directions are used to
+  // leave room in the read queue for waiting retries.
+  task automatic test_prefetch_left_epoch();
+    localparam bit [SID_WIDTH-1:0] SID_PLAIN = 8'd2;
+    localparam int OLD_PAGES = PEND_TAGS + 2;
+    localparam int NEW_PAGES = 3 * PEND_TAGS;
+    txn_c old_txns[$];
+    txn_c t;
+    bit prefetch_held;
+    int waited;
+    base_setup(1'b1, 3'd1);
+    desc_table[1][SID_PLAIN] = make_set(1'b1, 1'b1, 14'd5, 16'd7);
+    ctx_preload(SID_PLAIN, 1'b1);
+    map_range(29'hD00, 4, perm_all);
+    map_range(29'hE00, OLD_PAGES + NEW_PAGES, perm_all);
+    for (int i = 0; i < OLD_PAGES + NEW_PAGES; i++) slow_vpn.push_back(29'hE00 + VPN_WIDTH'(i));
+    slow_latency = 300;
+
+    // D01 arrives as the prefetch of D00 and stays unused
+    send(new_txn(1'b0, 4'd1, page_addr(29'hD00), SID_MAIN, 1'b1));
+    wait_done();
+    wait_cycles(20);
+    if (count_l2_vpn(29'hD01, 1'b1) != 1) fail("no prefetch of D01 to start from");
+
+    // Epoch 0: slow misses take every pending tag and leave retries waiting, then the first
+    // hit of D01 starts the prefetch of D02
+    for (int i = 0; i < OLD_PAGES; i++) begin
+      t = new_txn(i < PEND_TAGS && i[0], 4'(i), page_addr(29'hE00 + VPN_WIDTH'(i)), SID_PLAIN,
+                  1'b1);
+      old_txns.push_back(t);
+      send(t);
+    end
+    waited = 0;
+    while (!(ar_queue.size() == 0 && aw_queue.size() == 0 && dut.u_pages.other_valid &&
+             !dut.u_pages.other_prefetch) && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 200) fail("no retry waited for a pending tag");
+    t = new_txn(1'b0, 4'd15, page_addr(29'hD01, 32), SID_MAIN, 1'b1);
+    old_txns.push_back(t);
+    send(t);
+    prefetch_held = 1'b0;
+    for (int i = 0; i < 50 && !prefetch_held; i++) begin
+      @(posedge clk);
+      if (dut.u_pages.p2_valid && dut.u_pages.other_valid && !dut.u_pages.other_prefetch)
+        prefetch_held = 1'b1;
+    end
+    if (!prefetch_held) fail("the prefetch of D02 never waited behind a retry");
+
+    // Epoch 1: more slow misses keep retries waiting long after the old requests are done
+    @(negedge clk);
+    inv.epoch = 1'b1;
+    for (int i = 0; i < NEW_PAGES; i++) begin
+      send(new_txn(i[0], 4'(i), page_addr(29'hE00 + VPN_WIDTH'(OLD_PAGES + i)), SID_PLAIN, 1'b1));
+    end
+
+    waited = 0;
+    while (waited < 5000) begin
+      bit old_open;
+      old_open = 1'b0;
+      foreach (old_txns[i]) if (!old_txns[i].done) old_open = 1'b1;
+      if (!old_open) break;
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 5000) fail("epoch 0 requests never completed");
+    waited = 0;
+    while (inv.pending[0] && waited < 20) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (inv.pending[0]) begin
+      fail("pending[0] held after every epoch 0 request completed");
+    end else if (ar_queue.size() == 0 && open_txns() == 0) begin
+      fail("epoch 1 traffic ended before epoch 0 was checked");
+    end
+  endtask
+
   task automatic test_inv_stale();
     txn_c t;
     int   l2_before;
@@ -2346,6 +2428,7 @@ module tb_utlb;
           "not_permitted": test_not_permitted();
           "perm_rewalk": test_perm_rewalk();
           "prefetch": test_prefetch();
+          "prefetch_left_epoch": test_prefetch_left_epoch();
           "inv_stale": test_inv_stale();
           "stale_wait": test_stale_wait();
           "stale_page_join": test_stale_page_join();
@@ -2406,6 +2489,7 @@ module tb_utlb;
         "not_permitted",
         "perm_rewalk",
         "prefetch",
+        "prefetch_left_epoch",
         "inv_stale",
         "stale_wait",
         "stale_page_join",
