@@ -7,8 +7,9 @@ show. A second reading of the plan added DR-17 to DR-21, and the raster
 trace and the first synthesis of the whole design added DR-22 and DR-23.
 Later architecture changes got the same review. The change to the ring
 links and turns added DR-24 to DR-28, and the area cut of the L2 and the walk
-caches added DR-29. A review of the closure work added DR-30 to DR-40, and
-the shared search of the micro-TLB added DR-41. The table keeps each
+caches added DR-29. A review of the closure work added DR-30 to DR-40, the shared search of
+the micro-TLB added DR-41, and the budget, gate-level and seed runs that
+followed added DR-42 to DR-46. The table keeps each
 failing case, its severity, the fix now in the design and the test or run
 that covers it. "Not covered yet" means that the part is not built in this
 release, and the case is in the test plan for that part.
@@ -297,8 +298,10 @@ release, and the case is in the test plan for that part.
        walk-cache fill in that cycle could use or create an entry that the
        command removes, and a sync could complete before the clear lands.
      - high
-     - No lookup or walk step starts in an apply cycle. A lookup already in
-       flight at the apply is marked stale by it, so its answer installs
+     - No walk step starts in an apply cycle. An L2 lookup may start in one,
+       is stale if it is of the command's world, and no search enters until
+       the superpage clear has run, one or two cycles after the apply
+       (DR-35). A lookup already in flight at the apply is marked stale by it, so its answer installs
        nowhere, an install in the clear cycle is stale when the command
        covers it, and walk-cache installs in that cycle are dropped. A drain
        starts at the earliest one cycle after an apply and ends no sooner
@@ -367,27 +370,33 @@ release, and the case is in the test plan for that part.
      - ``fault_cons_race`` (top), ``fault_overflow_cons_race`` of
        ``tb_fault``, proofs ``kt_fault`` and ``kt_fault_lost``
    * - DR-35
-     - An apply holds back L2 arbitration for its cycle. One apply in the
-       arbitration cycle gives an L2 hit in cycle 7 and the second of a
-       port's AR and AW pair in cycle 8. Two applies two cycles apart put
-       that second request in cycle 9, and applies in every cycle hold
-       lookups back while they last.
+     - An apply held back L2 arbitration for its cycle, because the superpage
+       array cleared in the next cycle on the comparators that lookups use.
+       Two applies two cycles apart put the second of a port's AR and AW pair
+       in cycle 9.
      - low
-     - None for one apply, which stays within 8 cycles. The two-apply case is
-       a listed known issue. kt_inv cannot apply in every cycle for long
-       (flushes come from APB writes, ring messages from four-phase
-       handshakes), which is argued, not measured.
-     - ``l2_hit_under_inv`` (top), ``apply_hit_latency`` of ``tb_l2tlb``
+     - The superpage array takes its clears from a two-entry queue, in the
+       first cycle without a search. A lookup or install may enter in the
+       apply cycle, and the next cycle goes to the clear. Commands that clear
+       nothing in the L2 hold nothing back. The second of a pair stays in
+       cycle 8 with one apply, two applies two cycles apart and applies in
+       every other cycle. Clearing commands in every cycle still hold lookups
+       back while they last (listed).
+     - ``apply_hit_latency`` of ``tb_l2tlb`` (fails on the old RTL),
+       ``l2_hit_under_inv`` (top), proof ``kt_l2tlb_super``, and the
+       checker's ``a_search_stale``, ``a_install_before_clear`` and
+       ``a_flash_read_stale``
    * - DR-36
      - Yosys flattened kt_power, kt_inv and the micro-TLB glue into the top
        level of the netlist that ``make budgets`` reads, so 43 port groups of
-       the laid-out units keep the flat share instead of a budget derived
+       the laid-out units kept the flat share instead of a budget derived
        from the design.
      - medium
-     - Not fixed in this release. The budget run needs the hierarchy of every
-       laid-out unit kept, and the full ``make synth`` that it reads was not
-       rerun.
-     - Not covered yet
+     - ``SYNTH_KEEP_MODULES`` keeps every laid-out or budgeted unit as a
+       module of its own in the full ``make synth``. 28 groups keep the flat
+       share, each constant or read by no unit, and the script prints the
+       reason of each.
+     - ``make synth``, ``make budgets``
    * - DR-37
      - The reduced-size build of the layouts and the gate-level test had
        passed no top-level test.
@@ -399,17 +408,27 @@ release, and the case is in the test plan for that part.
      - ``make test KT_SIM_F=syn/reduced/kt_sim.f``
    * - DR-38
      - The gate-level run on the reduced-size netlist did not end, so the
-       netlist has passed no test.
-     - medium
-     - Not fixed in this release (see known issues).
-     - Not covered yet
+       netlist had passed no test. On a smaller netlist the run found that
+       Yosys had dropped the reset of single words of arrays that the RTL
+       resets in a loop (the epoch counters of IDs 0 and 8 in every
+       ``kt_utlb_pipe``, one set of L2 valid bits and others), so the ports'
+       pending flags were X after reset and the first sync never completed.
+     - high
+     - The gate-level run has a size variant of its own (``syn/gate/``), on
+       which Icarus runs about 7 cycles per second, and the testbench's ring
+       width and X checks were fixed. The lost resets are not fixed in this
+       release (listed).
+     - ``make synth-gate``, ``make gatesim`` (fails as listed)
    * - DR-39
      - ``make coverage`` missed 5 of 114 cover points without naming them, and
        a clean CI run took 42 minutes against the aim of 30.
      - low
      - Four misses were points of the single ring node, now reached by
-       directed cases of ``tb_ring``. CI stages run side by side, the long
-       runs start first, and the mutant copies share a compiler cache.
+       directed cases of ``tb_ring``. The two points of the top-level ring
+       node that remained are reached by ``ring_model_hungry`` (a model node
+       that asks the instance for turns) and ``ring_older_reset``. CI stages
+       run side by side, the long runs start first, and the mutant copies
+       share a compiler cache.
      - ``make coverage``, the stage times that ``make ci`` prints
    * - DR-40
      - On the reduced-size build (``CMDQ_DEPTH`` 4) the kt_inv checker fired
@@ -421,11 +440,13 @@ release, and the case is in the test plan for that part.
      - The checker took its vectors as four bits per bank and its reference
        queue indexed the tail wrongly for a depth that is not a power of two.
        Both now take their widths from ``CMDQ_DEPTH``, and the queue is also
-       proved at the reduced size. The stalled drain is not found and is a
-       listed known issue. The full-size build does not show it.
+       proved at the reduced size. The stalled drain came from a next-page
+       prefetch of a left epoch that waited behind retries for as long as
+       every pending tag stayed full, which can also happen at full size under
+       a heavier miss load. The port now drops such a prefetch.
      - ``kt_inv_queue_reduced`` of ``make formal``, ``tb_inv`` on both size
-       packages, and ``make test KT_SIM_F=syn/reduced/kt_sim.f``
-       (``rand_inv_sync`` fails as listed)
+       packages, and ``prefetch_left_epoch`` of ``tb_utlb`` (fails on the
+       old RTL at full size), ``make test KT_SIM_F=syn/reduced/kt_sim.f``
    * - DR-41
      - The micro-TLB's entries share one search comparator among the
        invalidation clear, the install overlap check and the prefetch probe.
@@ -439,3 +460,48 @@ release, and the case is in the test plan for that part.
      - ``search_port`` of ``tb_utlb``, the search assertions and
        ``c_install_dropped_in_apply`` of the micro-TLB checker, and the
        top-level random tests
+   * - DR-42
+     - ``make budgets`` did not time ``rst_n``, so kt_fault's path from
+       ``rst_n`` to ``idle`` (+12.9 ps at WC in its layout) sat between two
+       budgets that were not derived from it.
+     - medium
+     - ``rst_n`` is timed and budgeted from its arrival at the top-level port.
+       This shows 31 groups on paths from ``rst_n`` through unit outputs gated
+       with it that leave less than the 150 ps wire margin, so ``make
+       budgets`` fails (listed).
+     - ``make budgets``
+   * - DR-43
+     - The clock controller's check of the top-level testbench compared
+       QACTIVE while the clock was stopped with the two raw ring levels only.
+       A requester that raised PSEL between the accept and the stop made the
+       check fail although QACTIVE was right.
+     - low (testbench)
+     - The check compares QACTIVE with every raw term that the interface
+       lists (client VALIDs, PSEL, ``ring_in_req``, ``ring_out_ack``).
+     - ``qch_stop_ring_traffic`` on seeds 43, 1012, 1014, 1023, 1024 and 1025
+   * - DR-44
+     - ``make regress`` ran a fixed list of tests, dropped the plusargs of a
+       line (so ``ring_local_progress`` failed there), and a known issue also
+       hid a run that did not finish.
+     - low
+     - ``make regress`` takes every test of the list whose run draws from its
+       seed, with its plusargs, and prints the seeds run and failed per test.
+       A known issue covers only a run that ended with a verdict.
+     - ``make regress``, checked with a build error, a time-out and a missing
+       test
+   * - DR-45
+     - ``ring_clock_triple`` seed 1009: 28 cycles after a 9-cycle reset of the
+       ring_in neighbour in link phase 1, the instance forwards a RESET after
+       dropping an INV of that neighbour.
+     - high until found
+     - Not found in this release (listed).
+     - ``ring_clock_triple`` seed 1009 (fails as listed)
+   * - DR-46
+     - The L2 arbiter grants a prefetch lookup only when no demand lookup
+       waits, so a port's prefetch request already sent to the L2 can hold
+       the drain of its epoch under steady demand from the other ports.
+       Found by reading, no run has shown it.
+     - medium
+     - Not fixed. It needs an age limit for prefetch lookups and a change to
+       the ``kt_l2tlb_arb`` proof (listed).
+     - Not covered yet

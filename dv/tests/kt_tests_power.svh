@@ -982,6 +982,7 @@ endtask
 // Entry and exit at random times under client traffic, commands, syncs and ring traffic
 task automatic test_qch_random();
   longint end_cycle;
+  longint ask_until;
   bit done;
   power_qch_start();
   set_backpressure(10);
@@ -989,6 +990,7 @@ task automatic test_qch_random();
   ring_build_world(1'b1);
   qch_accept_enable(1'b1);
   end_cycle = longint'(cycle) + 50000;
+  ask_until = end_cycle + 20000;
   done = 1'b0;
   fork
     begin
@@ -998,11 +1000,12 @@ task automatic test_qch_random();
     ring_software(1'b0, 4);
     ring_software(1'b1, 4);
     ring_noise(end_cycle, 1'b0);
-    // The ring noise keeps the instance busy until end_cycle, so we go on asking for a while
-    // after it until one request is accepted
+    // The ring noise keeps the instance busy until end_cycle, and the traffic may end later
+    // still, so we go on asking for a while after both until one request is accepted
     while (longint'(cycle) < end_cycle || !done ||
-           (qch_accepts == 0 && longint'(cycle) < end_cycle + 20000)) begin
+           (qch_accepts == 0 && longint'(cycle) < ask_until)) begin
       bit accepted;
+      if (!done) ask_until = longint'(cycle) + 20000;
       repeat ($urandom_range(300, 1)) @(posedge clk);
       qch_request(accepted);
       repeat (accepted ? $urandom_range(200) : $urandom_range(40)) @(posedge clk);

@@ -68,7 +68,7 @@ The ports, registers and memory formats are specified in
 | `make test` | Unit testbenches and the top-level tests of `dv/tests/tests.list`; prints `N passed, M failed` |
 | `make coverage` | Line, branch and cover-point coverage of the RTL from the last `make test` |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv` against its test, on copies |
-| `make regress` | The randomized top-level tests over 25 seeds each (`REGRESS_SEEDS`), then the top-level suite on the reduced-size build, outside CI |
+| `make regress` | Every top-level test whose run draws from its seed (all but `ref_selfcheck`, `desc_overlap` and the raster traces), with the plusargs of its line, over seeds 1001 to 1025 (`REGRESS_SEEDS`), with the seeds run and failed per test in `build/regress/seeds.txt`, then the top-level suite on the reduced-size build, outside CI |
 | `make model` | The rumur models of the ring and the invalidation pipeline (outside CI) |
 | `make raster-frame` | The raster decode trace over a whole frame, with its figures (outside CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 425 MHz (outside CI), of one unit alone with `SYNTH_TOP=<unit>` |
@@ -98,9 +98,9 @@ mutant m32 surviving, which the prefetch case of `tb_utlb` now kills.
 | Micro-TLB hit, cycles added to AR or AW | at most 2 | 2 | `make test` (dr15_hit_latency) |
 | Micro-TLB translations per cycle per port and direction | 1 | 1.00 | `make test` (dr15_hit_latency) |
 | L2 hit, cycles added | at most 8 | 6 | `make test` (dr12_l2_latency) |
-| L2 hit with one invalidation applying at any cycle of the lookup, cycles added | at most 8 | 7 | `make test` (l2_hit_under_inv) |
-| L2 hit with both command queues kept full, and with the ring flooded as well | none | 6 to 7 for the reads that hit (7 of 24); with the flood no read hit and every read walked, at most 154 | `make test` (l2_hit_under_inv) |
-| Second L2 hit of a port's AR and AW pair with one apply, and with two applies two cycles apart | at most 8 | 8, and 9 (see known issues) | `make test TESTS=tb_l2tlb` (apply_hit_latency) |
+| L2 hit with one invalidation applying at any cycle of the lookup, cycles added | at most 8 | 6 | `make test` (l2_hit_under_inv) |
+| L2 hit with both command queues kept full, and with the ring flooded as well | none | 6 for the reads that hit (7 of 24); with the flood no read hit and every read walked, at most 147 | `make test` (l2_hit_under_inv) |
+| Second L2 hit of a port's AR and AW pair with one apply, with two applies two cycles apart, and with applies in every other cycle | at most 8 | 8, 8 and 8 | `make test TESTS=tb_l2tlb` (apply_hit_latency) |
 | Wait of a local ring command under saturating neighbour traffic, in forwarded messages | at most 34 (ring protocol bound) | 9 at the top, 20 in the ring testbench over seeds 1001 to 1025 (2 `ring_out` handshakes against 2) | `make test` (ring_local_progress, tb_ring) |
 | PTE reads of a cold nested 4 KiB walk | 15 | 15 | `make test` (cold_nested_15) |
 | PTE reads with a stage-1 pointer hit and a stage-2 leaf hit | 1 | 1 | `make test` (pwc_hits) |
@@ -115,11 +115,12 @@ mutant m32 surviving, which the prefetch case of `tb_utlb` now kills.
 | Raster trace, 4 KiB pages at both stages: hit rate, SRAM bank (macro) enables, stalls | none | 50.84%, 0.631 (2.41), 92.8% | `make test` (raster_4k_s2) |
 | Four first translations of uncached streams on four ports, stages off, 250-cycle memory | within L + 32 cycles | 277 cycles, bound 283 (L = 251) | `make test` (desc_overlap) |
 | Secure-world flush with both queues full and ring traffic, normal entries kept | within 32 cycles | no secure entry used by the earliest probe, 2 cycles after the write, and no normal entry lost | `make test` (secure_flush_target, dr13_queued_flush, dr21_flush_stopped_ring) |
-| Clock on ASAP7, slow corner, before placement | 425 MHz | met, worst slack +226.2 ps (see Synthesis) | `make synth` |
+| Clock on ASAP7, slow corner, before placement | 425 MHz | met, worst slack +323.4 ps (see Synthesis) | `make synth` |
 | Clock on ASAP7 after routing, slow and fast corner, setup and hold | 425 MHz, no negative slack | met in kt_regs, kt_power and kt_fault, worst slack +5.3 ps (hold, kt_regs, WC), other units not yet laid out (see Layout) | `make pnr` |
-| Cells of the full-size design, with the way macros | none | 710,761 and 8 `fakeram7_128x64` | `make synth` |
+| Cells of the full-size design, with the way macros | none | 601,397 and 8 `fakeram7_128x64` | `make synth` |
 | Line, branch and cover-point coverage of the RTL | 90% of lines and branches, every cover point | lines 99.9% (1,547 of 1,549), branches 96.4% (4,674 of 4,848), cover points 124 of 126, missed (see known issues) | `make coverage` |
 | SymbiYosys proofs of the queues, drains, fault writer, Q-Channel, ring table and ring link | pass | 13 of 14 harnesses proved, the command queues also at the reduced size and the link at clock ratios up to 2 and up to 4; `kt_ring_link` proves data stability and at most one take, and fails its two listed handshake properties with free clock ratios (see known issues) | `make formal` |
+| Seed sweep of the ring tests, seeds 1001 to 1025 | every seed passes | 18 of 20 ring tests ran all 25 seeds, and every run passed except `qch_stop_ring_traffic` on 1012, 1014, 1023, 1024 and 1025, a fault of the testbench's check, since fixed. `ring_clock_quarter` (1001 to 1013) and `ring_clock_triple` (1001 to 1009) passed every seed run. The other 62 tests of the sweep ran seeds 1001 and 1002 and passed, except `qch_random` on 1001, a fault of the test, since fixed. Run as sweeps of `scripts/regress.sh` on one build before this release's last RTL changes, not as one `make regress` | `make regress` |
 | Ring, link, turn and pipeline models | pass | pass, 7,640,144, 1,812, 4,290,761 and 51,164 states, in 384, 0, 98 and 84 s | `make model` |
 
 The raster decode trace is generated by a task of the top-level testbench
@@ -163,54 +164,55 @@ miss of each stream with their addresses and cycles.
 
 `make synth` synthesizes the full-size design with the stock ASAP7 flow
 (slang front end, hierarchical) and times the netlist with OpenSTA at 2.35 ns
-against the slow-corner library, data pins only, before placement. Yosys keeps
-every module above the platform's keep size (1,000 NAND2 equivalents) as a
-module of its own, so the cell report is per unit. Note that `-noabc` only
-removes the generic ABC pass of Yosys's `synth`. The flow's own ABC step still
-maps every kept module onto the ASAP7 cells, with the clock period as its delay
-target, and the log shows it as "Extracting gate netlist ... Executed ABC" once
-per module. The flow runs as a serial make, because the stock Makefile starts
-two Yosys runs on the same files under `make -j`, and Yosys uses at most
-`SYNTH_THREADS` threads (3 by default) and peaked at about 2 GB.
+against the slow-corner library, data pins only, before placement.
+`SYNTH_KEEP_MODULES` in `syn/config.mk` keeps each unit that is laid out or
+budgeted alone (kt_regs, kt_power, kt_fault, kt_inv, kt_inv_ring, kt_ctx,
+kt_ptw, kt_l2tlb and the four kt_utlb) as a module of its own, so the cell
+report is per unit and `make budgets` finds every unit port by name. Yosys
+does not look inside a module that it keeps, so each unit's own sub-blocks
+are flattened into it. Note that `-noabc` only removes the generic ABC pass
+of Yosys's `synth`. The flow's own ABC step still maps every kept module onto
+the ASAP7 cells, with the clock period as its delay target. The flow runs as
+a serial make, because the stock Makefile starts two Yosys runs on the same
+files under `make -j`, and Yosys uses at most `SYNTH_THREADS` threads (3 by
+default). The timing step fails unless it finds the eight way macros, exactly
+seven clock-gating cells and no other latch.
 
 `make synth SYNTH_TOP=<unit>` synthesizes one unit alone with the port
 budgets that `make budgets` wrote for it into `syn/constraints.sdc` (see
 Layout). The figures below all come from the full design.
 
-We ran `make synth` on this release's full-size RTL, kt_inv, its ring node and
-kt_power included. It gave 710,761 cells with the eight `fakeram7_128x64` way
-macros, no latch other than the enable latches of the seven clock gates, and
-no undriven, multiply driven or looped net in Yosys's check. 425 MHz is met at
-the slow corner with a worst slack of +226.2 ps and no negative slack, with
-the `node_id` strap cut from timing as a static input. The run took 65
-minutes on a shared 8-core machine.
+We ran `make synth SYNTH_THREADS=2` on this release's full-size RTL before
+the ring, drain and L2 changes of this release's last commits (see known
+issues). It gave 601,397 cells (86,190 µm²) with the eight
+`fakeram7_128x64` way macros. The seven clock gates are `ICGx1_ASAP7_75t_R`
+cells, there is no other latch, and Yosys's check found no undriven,
+multiply driven or looped net. 425 MHz is met at the slow corner with a
+worst slack of +323.4 ps and no negative slack, with the `node_id` strap and
+`rst_n` cut from timing. The run took 2 hours 4 minutes on a shared 8-core
+machine. The first attempt of its timing step stopped on the ring node's
+`in_reset_q`, a flop that samples only `rst_n`, as an unconstrained
+endpoint. `syn/timing.tcl` now accepts such a flop, and the timing step was
+rerun alone on the same netlist.
 
 | Unit | Cells | Worst slack | Logic levels | Worst path |
 |---|---|---|---|---|
-| kt_top glue and kt_power | 5,950 | +226.2 ps | 5 | `ring_in_req` to `qactive` |
-| kt_power | in the top level | +255.0 ps | 4 | `t_bvalid` to a clock-gate enable latch |
-| kt_utlb, port 0 to 3 | 110,496 to 112,112 each | +552.5 to +573.8 ps | 35 | read context register to the write pending queue |
-| kt_l2tlb | 133,108 | +584.7 ps | 35 | lookup operation register to the valid flops |
-| kt_inv | 7,273 in its queues | +762.3 ps | 14 | `apb_pprot[1]` to the command input register |
-| kt_regs | 2,567 | +931.4 ps | 10 | `apb_paddr[2]` to a world register |
-| kt_ptw with kt_pwc | 78,383 | +1,181.1 ps | 10 | `t_rid[0]` to the fetch data register |
-| kt_inv_ring | 4,326 | +1,206.0 ps | 21 | origin table to its sequence counter |
-| kt_fault | 9,547 | +1,320.5 ps | 8 | `t_bid[2]` to a fault queue producer index |
-| kt_ctx | 24,257 | +1,358.1 ps | 20 | walker answer index to a port's written flag |
+| kt_top glue | 46 | +323.4 ps | 3 | `ring_out_ack` to `qactive` |
+| kt_inv | 8,032 | +768.6 ps | 14 | `apb_paddr[5]` to the command input register |
+| kt_utlb, port 0 to 3 | 95,178 to 96,529 each | +834.3 to +909.8 ps | 28 to 33 | kt_inv's context command or apply register to the install slot or write queue |
+| kt_regs | 2,540 | +948.0 ps | 11 | `apb_paddr[8]` to a world register |
+| kt_l2tlb | 106,160 | +1,077.0 ps | 25 | kt_inv's apply register to the superpage LRU |
+| kt_ptw with kt_pwc | 63,910 | +1,132.3 ps | 24 | an L2 flop to the walk slot information |
+| kt_power | 133, 7 of them clock gates | +1,184.4 ps | 4 | `ring_out_ack` to `ports_open` |
+| kt_inv_ring | 4,408 | +1,308.1 ps | 24 | kt_inv's command register to the slot table |
+| kt_fault | 9,294 | +1,314.3 ps | 7 | `t_bid[2]` to a fault queue producer index |
+| kt_ctx | 24,257 | +1,361.2 ps | 20 | the walker's answer index to a port's written flag |
 
-The micro-TLB counts cover its kept modules. Its own glue, kt_inv's command
-logic and drain, and kt_power are flattened into the top level's cells.
-
-An earlier run on this release, before kt_inv registered its broadcast,
-failed with a worst slack of -303.9 ps. There the ring node's state decided
-within the cycle whether kt_inv took an arrival or sent a local command, and
-every unit started deep logic on the resulting `apply` in the same cycle
-(design review DR-23). kt_inv now registers `apply`, its command and the drain
-start, so every apply and every epoch step moves one cycle later together.
-
-These figures were measured before `kt_clock_gate` was mapped to the ASAP7
-clock-gating cell, with the behavioural latch and AND gate in the netlist, and
-`make synth` has not been rerun since.
+The previous release's run, with the behavioural clock gates, before the area
+cuts of the L2, the walker and the micro-TLB, and with kt_power, kt_inv and
+the micro-TLB's glue flattened into the top level, gave 710,761 cells and
++226.2 ps. An earlier run, before kt_inv registered its broadcast, failed
+with a worst slack of -303.9 ps (design review DR-23).
 
 ## Layout
 
@@ -300,18 +302,24 @@ Every delay counts from the clock as it reaches one flop of the unit (the
 SDC's `-reference_pin`), which stands for a top-level tree that gives every
 unit the same insertion delay.
 
-We ran `make budgets` on the `make synth` netlist of this release. It derived
-205 port groups from the full design, and every one fits, that is its latest
-arrival plus 150 ps is no later than its earliest required time, so no
-inter-unit path was given less than it uses. 135 groups (43 of them in the
-five units of `PNR_UNITS`) keep the flat share of a client port (30% of the
-period, 5% as the minimum) because the budget script found no timed path
-through them. In kt_regs, kt_fault and kt_ctx these are outputs that no unit
-reads or that are constant (for example `apb.pready`, the fixed fields of the
-table port's AW channel and the ports' `written` flags). In kt_power and
-kt_inv they are real connections whose nets lost their names when Yosys
-flattened kt_power, kt_inv and the micro-TLB's own logic into the top level
-(see known issues).
+`rst_n` is timed like any other input. It has no synchronizer inside the
+instance, so every unit's reset gets the arrival of the top-level `rst_n`
+port (the 30% share of a client port) plus the margin.
+
+We ran `make budgets` on the `make synth` netlist above. It derived 321 port
+groups from the full design. 28 keep the flat share of a client port (30% of
+the period, 5% as the minimum) because they are constant (tie cells, such as
+the `busy` inputs of kt_inv and the fixed AW fields of the table port) or
+read by no unit (such as the ports' `written` flags), and no real connection
+is left without a derived budget. 31 groups do not fit, so `make budgets`
+fails (see known issues). Each of them is on a path that starts at `rst_n`
+and that has 64.6 ps or more of slack in the full design, but less than the
+150 ps wire margin once the reset arrives at its 30% share. The paths run
+through unit outputs that are gated with `rst_n` (for example the L2's fill
+valid into the micro-TLBs). A run with `rst_n` untimed fits all 310 of its
+groups. The budgets in `syn/constraints.sdc` come from the failing run, so
+the reset paths of those units are squeezed in a layout. kt_fault's reset
+path to `idle` now has 379 ps between its two budgets, up from 85.
 
 ### Large units
 
@@ -383,46 +391,61 @@ walker (`kt_ptw_pkg`).
 Verilog, outside CI. It uses the platform's ASAP7 cell models of the typical
 corner and the project's own model of `fakeram7_128x64`, because the
 platform's fakeram7 Verilog files are empty stubs. By default it takes the
-netlist of `make synth KT_F=syn/reduced/kt.f`, and `GATE_NETLIST` names
-another. A missing netlist, cell model or testbench file fails the target, and
-it prints the compile and run times.
+netlist of the gate-level size variant in `syn/gate/`, which `make
+synth-gate` (that is `make synth KT_F=syn/gate/kt.f
+SYNTH_DIR=build/synth_gate`) writes, and `GATE_NETLIST` names another. The
+target fails on a missing file, a port width mismatch, a time-out
+(`GATE_TIMEOUT`, 7,200 s) or a run without its PASS line, and it prints the
+compile and run times.
+
+Icarus did not finish the full-size netlist (about 711,000 cells) within an
+hour, nor the reduced-size one (391,784 cells) within 9 minutes, so the
+gate-level run has a size variant of its own, which changes constants only.
+It keeps every structure at the smallest size that the derived widths allow:
+2 micro-TLB entries, pending pages, W buffer beats, descriptor cache entries
+and trackers, superpage entries, L2 context entries, walk cache entries and
+command queue entries. The walk slots stay at 4, a multiple of four, and the
+L2 keeps its 4 ways, 2 banks and 128 sets, so that the eight way macros are
+in the netlist.
 
 The testbench (`dv/gate/tb_gate.sv`) keeps to the SystemVerilog that Icarus
 takes. Every flop of the netlist starts at X, and reset is held for 20
-cycles. An APB requester then programs the stream tables and enables both
-worlds. Tasks build the stream descriptors and nested Sv39-over-Sv39x4 tables
-in a table memory, with 4 KiB and 2 MiB pages at both stages, and each port
-has its own stream (ports 0 and 2 secure, 1 and 3 normal). Each port runs a
-random mix of reads and writes of one to four beats against its own
-downstream memory, with backpressure on every channel. After the first 24
-transactions per port, port 0 remaps a page that it has cached, invalidates it
-by address and syncs, and then uses it again in the next 12. The ring is
-looped back, as for a standalone instance.
+cycles. The two ring registers that reset leaves alone by design (the last
+phase taken and the RESET generation) are forced to a power-on value over the
+first edges of reset in the netlist build, because the interface allows any
+value there. An APB requester then programs the stream tables and enables
+both worlds. Tasks build the stream descriptors and nested
+Sv39-over-Sv39x4 tables in a table memory, with 4 KiB and 2 MiB pages at
+both stages, and each port has its own stream (ports 0 and 2 secure, 1 and 3
+normal). Each port runs a random mix of reads and writes of one to four
+beats against its own downstream memory, with backpressure on every channel.
+After the first 24 transactions per port, port 0 alone uses a page that it
+then remaps, invalidates by address and syncs, so that the page is cached at
+the invalidation even at these sizes, and then uses it again in the next 12.
+The ring is looped back, as for a standalone instance.
 
 The expected physical address of every request comes from the testbench's
 own walk of its memory image. Every downstream address, length and
 passed-through field, every write beat and every client response is checked,
 and the table port must see no write. The test fails on a mismatch, on a
 200,000-cycle watchdog, on any control output that is off its reset value from
-the second cycle of reset on, and on any control output that is X or Z after
-reset. The controls are every VALID and READY of the client and downstream
-ports (BVALID and RVALID included), the table port's valids and readies,
-PREADY, PSLVERR, both ring req and ack, both interrupts, QACCEPTn, QDENY and
-QACTIVE.
+the second cycle of reset on, and on any control output or status read that
+is X or Z after reset. The controls are every VALID and READY of the client
+and downstream ports (BVALID and RVALID included), the table port's valids
+and readies, PREADY, PSLVERR, both ring req and ack, both interrupts,
+QACCEPTn, QDENY and QACTIVE.
 
 | Run | Result |
 |---|---|
-| Testbench against the reduced-size RTL in Verilator (not a netlist), built by hand with `verilator --binary` | pass, 1,132 cycles, 144 transactions, 151 table reads |
-| The same with the invalidation command left out of a copy of the testbench | fails on the remapped page's downstream addresses, as it should |
-| Icarus compile of the full-size netlist of the previous release (about 711,000 cells), with the same `iverilog` command as `make gatesim` | 9 min 20 s wall clock, 125 s of CPU, 7.2 GB |
-| Icarus run of that netlist | stopped unfinished after 62 minutes (17 min of CPU, 2.6 GB), before its first report line |
-| `make synth KT_F=syn/reduced/kt.f` | 391,784 cells with the eight macros after 2 hours, 425 MHz met at the slow corner with +168.6 ps (`test_enable` to a clock-gate latch) |
-| `make gatesim` on that reduced netlist | compiled in about 1 min 40 s, run not ended after 9 minutes (1.4 GB), result not known |
+| Testbench against the gate-size RTL in Verilator (not a netlist), built by hand with `verilator --binary` | pass, 2,560 cycles, 144 transactions, 465 table reads |
+| The same with the invalidation command left out | fails on the remapped page's downstream addresses, as it should |
+| `make synth KT_F=syn/gate/kt.f SYNTH_THREADS=2`, the run that `make synth-gate` makes | 285,321 cells with the eight macros in 1 h 59 min, 425 MHz met at the slow corner with +259.7 ps (`apb_psel` to `qactive`). The timing step first stopped on the ring node's `in_reset_q` and was rerun alone after `syn/timing.tcl` accepted it |
+| `make gatesim` on that netlist | compiled in 72 s, about 7 cycles per second. The first phase passes from X (96 transactions by cycle 1,606, no X, no mismatch). The sync then reads `SYNC_COUNT` as X and `ring_out_req`, `ring_in_ack` and `qactive` go X from cycle 1,643. The run was stopped at about cycle 3,000, so it has no PASS line (see known issues) |
 
-The previous release's netlist has no `test_enable` port, so that compile used
-a copy of the testbench without it. The machine was running several other
-builds at the time (load average about 30 on 8 cores), so these times are
-upper bounds.
+The cause of the X is in the netlist. Yosys turned some arrays that the RTL
+resets in a loop into memories and dropped the reset of single words when it
+mapped them back to flops, for example the epoch counters of IDs 0 and 8 in
+every `kt_utlb_pipe` (see known issues).
 
 ## Known issues
 
@@ -440,17 +463,14 @@ Tests and proofs
   client's read channel is in order. Page P + 1 of each stream's first page
   also walks on demand, since a prefetch of P + 2 never covers it. A whole
   frame spreads these over about 1.3 million address cycles.
-- `qch_stop_ring_traffic` fails on its seed of `dv/tests/tests.list` (43)
-  and on seeds 1002 and 1009. QACTIVE is high while the clock is stopped
-  although both raw ring levels are low. It passed before the ring model got
-  the RTL receiver's timing and the turn rule was built, and its cause is not
-  established. A QACTIVE that rises without a request only restarts the
-  clock, so no hang follows from it, but the stopped-idle rule of the
-  Q-Channel is not shown.
-- `ring_clock_triple` fails on seeds 1003 and 1013 of a sweep of seeds 1001
-  to 1013, with its cause not established. The instance forwards a RESET
-  after dropping an INV that followed a short reset of the ring_in
-  neighbour. Its seed of `dv/tests/tests.list` passes.
+- `ring_clock_triple` fails on seed 1009 in the coverage build of `make
+  test` (the seed's power-on values differ between builds). Its ring_in
+  neighbour is reset for 9 of its cycles in link phase 1, and 28 cycles later
+  the instance forwards a RESET after dropping an INV of that neighbour. The
+  INV may be lost, which would be a lost invalidation, so this blocks a
+  release until its cause is found (RTL or the testbench ring model). Its
+  seed 42 passes, and seeds 1003 and 1013, which failed in an earlier sweep,
+  pass on this tree.
 - A ring neighbour outside the `RING_SETTLE` rule (a slower clock than the
   setting covers, or an ack later than its reaction time A allows) is not
   supported. Its late ack after our reset can end our null and lose the next
@@ -476,13 +496,12 @@ Tests and proofs
   The kt_power proof leaves the units' idle inputs free, so that the
   instance stays idle while stopped rests on the closed ports and on ring
   neighbours that raise ack only in answer to req.
-- `make coverage` reaches 124 of 126 cover points. The two misses are
-  points of the ring checker in the instance of the top-level testbench:
-  `c_command_yields`, because the top-level ring model never becomes hungry
-  and so never asks the instance to yield (`tb_ring` reaches it), and
-  `c_older_reset_dropped`, an own RESET of an older generation that returns
-  after a second reset of the instance, which no top-level test sets up
-  (`tb_ring` reaches it in `ring_case4_old_reset_returns`).
+- `make coverage` after the last full `make test` reached 124 of 126 cover
+  points. The two misses, `c_command_yields` and `c_older_reset_dropped` of
+  the ring checker in the instance of the top-level testbench, are now hit by
+  `ring_model_hungry` and `ring_older_reset`, and the L2 checker has three
+  new points (`c_search_in_apply`, `c_clear_queue_full`, `c_flash_read`), so
+  the figure of the results table is from before these changes.
 - The secure-flush measurement bounds the clear time by its earliest probe,
   2 cycles after the write, rather than giving the exact cycle.
 - Mutants m10 and m12 survive their tests and are waived with reasons in
@@ -490,16 +509,18 @@ Tests and proofs
   equivalent by eqy (`dv/mutants/prove.sh`). m11 left the table when the
   walk caches were rewritten, and m02 when the micro-TLB's searches became
   one, and m31 and m32 were drawn in their places.
-- On the reduced-size build (`make test KT_SIM_F=syn/reduced/kt_sim.f`) syncs
-  do not complete under traffic (`rand_inv_sync` seeds 31 and 32,
-  `qch_random`), and so a neighbour's RESET does not return
-  (`ring_clock_quarter`, `ring_clock_triple`). A drain started under client
-  traffic never ends, and the forwarded SYNC held for it then blocks the
-  node's buffer. The command queues are proved at the reduced depth, so a
-  unit's pending or busy count at reduced sizes is the suspect, and the
-  cause has not been found. This may be a fault of a size other than the
-  product's, and the full-size build does not show it. The tests of
-  `dv/tests/reduced_skip.list` are skipped there for their size dependence.
+- On the reduced-size build syncs did not complete under client traffic
+  (`rand_inv_sync` seeds 31 and 32, `qch_random`, and so `ring_clock_quarter`
+  and `ring_clock_triple`). A next-page prefetch of a left epoch waited
+  behind retries for as long as every pending tag stayed full, and the drain
+  of its epoch waited with it. The port now drops such a prefetch
+  (`prefetch_left_epoch` of `tb_utlb`, which shows the fault at full size
+  too). The top-level suite has not been rerun on the reduced-size build
+  with this fix.
+- The L2 arbiter grants a prefetch lookup only when no demand lookup waits,
+  so a prefetch request already sent to the L2 can hold a drain open under
+  steady demand from the other ports (design review DR-46). This was found by
+  reading, no run has shown it, and it is not fixed.
 - `make model` took 384 s for the ring model on this release, past the five
   minutes we aim for. The ring model
   checks the RESET generation in one order of three resets and still models
@@ -512,15 +533,15 @@ Tests and proofs
 
 Design
 
-- An apply holds back L2 arbitration for its cycle, because the superpage
-  array and the L2 flash clear act in the next cycle. One apply gives an L2
-  hit in cycle 7, and the second of a port's AR and AW pair in cycle 8. Two
-  applies two cycles apart put that second request in cycle 9, past the
-  8-cycle budget (`make test TESTS=tb_l2tlb`, apply_hit_latency). Applies in
-  every cycle hold lookups back while they last. kt_inv cannot apply in every
-  cycle for long (flushes come from APB writes, ring messages from four-phase
-  handshakes), which is argued from the RTL, not measured. Back-to-back steps
-  of the walk pipeline run at half rate (3 steps in 6 cycles).
+- Superpage clears and L2 lookups take turns on one comparator per entry. A
+  lookup may enter in the cycle of an apply, and the next cycle goes to that
+  apply's clear. Clearing commands applied in every cycle hold back every
+  lookup after the first while they last (the second of a pair reaches cycle
+  208 under 200 cycles of world flushes, `make test TESTS=tb_l2tlb`,
+  apply_hit_latency). kt_inv cannot apply in every cycle for long (flushes
+  come from APB writes, ring messages from four-phase handshakes), which is
+  argued from the RTL, not measured. Back-to-back steps of the walk pipeline
+  run at half rate (3 steps in 6 cycles).
 - Under a saturating stream of invalidations of other contexts, reads of
   pages held in the L2 walk instead of hitting (17 of 24 with both command
   queues full, all 24 with the ring flooded as well, in `l2_hit_under_inv`).
@@ -558,11 +579,7 @@ Area, synthesis and layout
   or a context table that entries point into would go further and were not
   tried.
 - kt_l2tlb and kt_ptw with kt_pwc were cut by 20% and 13% in unit runs (see
-  the Area parts of "Misses" and "Walks" in the Keene-TLB architecture). The synthesis table above and the
-  cell count in the results table are from the previous release, before the
-  cuts of the L2, the walker and the micro-TLB and before the clock gates
-  were mapped to `ICGx1_ASAP7_75t_R`. The whole-block `make synth` has not
-  been rerun.
+  the Area parts of "Misses" and "Walks" in the Keene-TLB architecture).
 - `make pnr` has passed for kt_regs, kt_power and kt_fault. kt_regs and
   kt_power were laid out with the budgets from before they counted from a
   flop's clock, and kt_fault before its full-flag change. kt_inv with its
@@ -570,16 +587,32 @@ Area, synthesis and layout
   placement (see Layout) and has not been run again with the pin settings
   that fix it. kt_utlb, kt_l2tlb and kt_ptw have not been laid out, because
   each is past what one layout run can take at full size.
-- 43 port groups of the laid-out units keep the flat share of a client port
-  instead of a budget from the full design. 26 of them are real connections
-  of kt_power and kt_inv whose nets lost their names when Yosys flattened
-  those units and the micro-TLB's own logic into the top level.
+- `make budgets` fails. 31 port groups on paths from `rst_n` (13 in
+  kt_l2tlb, 7 in kt_utlb, 5 in kt_ctx, 3 in kt_inv_node, 2 in kt_power, 1 in
+  kt_ptw) leave less than the 150 ps wire margin when the reset arrives at
+  the 30% share of a client port. The paths pass through unit outputs gated
+  with `rst_n`, and all have 64.6 ps or more of slack in the full design.
+  Either those outputs stop being gated with `rst_n` inside the instance,
+  or the interface states an earlier arrival for `rst_n` (from a reset
+  synchronizer at integration). The budgets in `syn/constraints.sdc` are
+  from that run.
+- `make synth SYNTH_TOP=kt_power` fails its timing check, because the seven
+  `gated_clk` outputs have no output delay in `syn/constraints.sdc` and are
+  reported as unconstrained endpoints.
 - The minimum input delays are the earliest arrivals of the full design with
   ideal clocks and no margin, so the hold budgets assume that the units'
   clock trees are balanced against each other at the top level. The gated
   clocks are balanced only within the kt_power layout, because no layout of
   the whole block exists.
-- The gate-level test has not passed on a netlist yet. Icarus compiled the
-  full-size netlist of the previous release, but its run did not reach its
-  first report line in an hour, and the run on the reduced-size netlist had
-  not ended when this was written.
+- The gate-level test does not pass. In the netlist of `make synth-gate`,
+  and in the full-size netlist of `make synth` too, Yosys dropped the
+  synchronous reset of single words of arrays that the RTL resets in a loop
+  (it inferred them as memories): the epoch-1 counters of IDs 0 and 8 and
+  one `down_count` word in every `kt_utlb_pipe`, one entry's state in each
+  pending queue, one word of the read-error counter of `kt_utlb_resp`, and
+  the valid bits of one L2 set in `kt_l2tlb_meta`. In silicon these would
+  power up random, so a sync could hang and an L2 set could hold valid
+  entries that were never written. In the gate-level run the ports' pending
+  flags are X after reset and the first sync never completes (`make
+  gatesim`). The RTL simulates correctly. The netlists must be synthesized
+  again once the arrays are written so that Yosys keeps their reset.
