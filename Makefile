@@ -282,7 +282,8 @@ ORFS = YOSYS_MAX_THREADS=$(SYNTH_THREADS) $(MAKE) -j1 -C $(SYNTH_DIR) -f $(FLOW_
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYNTH_DIR) KT_F=$(CURDIR)/$(KT_F) \
   KT_TOP=$(SYNTH_TOP)
 
-# The way macros sit in the L2, so only kt_top and kt_l2tlb have them
+# The way macros sit in the L2, so only kt_top and kt_l2tlb have them. Every flop
+# without reset must belong to an array in syn/unreset.list.
 synth:
 	@test -n "$${FLOW_HOME:-}" || { echo "SYNTH FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
@@ -303,6 +304,8 @@ synth:
 	fi; \
 	grep '^SYNTH' timing.txt || true; \
 	echo "Reports: $(SYNTH_DIR)/cells.txt, $(SYNTH_DIR)/timing.txt"; \
+	python3 $(CURDIR)/scripts/reset_check.py $(CURDIR)/$(SYNTH_RESULTS)/1_2_yosys.v \
+	  $(CURDIR)/syn/unreset.list || status=1; \
 	exit $$status
 
 # Port budgets of the layout units, written into syn/constraints.sdc from the
