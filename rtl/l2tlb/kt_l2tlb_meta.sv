@@ -25,9 +25,11 @@ module kt_l2tlb_meta
     // Flash clear by context tag
     input logic [L2_CTX_ENTRIES-1:0] flash_tag
 );
-  logic [L2_WAYS-1:0] valid[NUM_SETS];
+  // Valid and LRU bits are packed, because Yosys turns an unpacked array with a loop
+  // reset into a memory and then loses the reset of some of its words
+  logic [NUM_SETS-1:0][L2_WAYS-1:0] valid;
   logic [L2_WAYS-1:0][L2_CTX_TAG_WIDTH-1:0] tag[NUM_SETS];
-  logic [LRU_WIDTH-1:0] lru[NUM_SETS];
+  logic [NUM_SETS-1:0][LRU_WIDTH-1:0] lru;
   logic [NUM_SETS-1:0] update_set;
 
   assign read_valid = valid[read_index];
@@ -47,7 +49,7 @@ module kt_l2tlb_meta
   // it through flash_tag.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int index = 0; index < NUM_SETS; index++) valid[index] <= '0;
+      valid <= '0;
     end else begin
       for (int index = 0; index < NUM_SETS; index++) begin
         for (int way = 0; way < L2_WAYS; way++) begin
@@ -63,7 +65,7 @@ module kt_l2tlb_meta
   // set need no read port.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int index = 0; index < NUM_SETS; index++) lru[index] <= '0;
+      lru <= '0;
     end else if (touch_valid) begin
       for (int index = 0; index < NUM_SETS; index++) begin
         if (update_set[index]) lru[index] <= lru_touch(lru[index], touch_way);

@@ -45,7 +45,7 @@ module kt_l2tlb_sva
     input ctx_t ctx_contexts[L2_CTX_ENTRIES],
 
     // SRAM entry flops
-    input logic [L2_WAYS-1:0] meta_valid[NUM_SETS],
+    input logic [NUM_SETS-1:0][L2_WAYS-1:0] meta_valid,
     input logic [L2_WAYS-1:0][L2_CTX_TAG_WIDTH-1:0] meta_tag[NUM_SETS],
 
     // Superpage array

@@ -162,8 +162,10 @@ module kt_utlb_pipe
   logic [ID_WIDTH-1:0] issued_id;
 
   // Counters
-  logic [COUNT_WIDTH-1:0] epoch_count[NUM_IDS][2];
-  logic [COUNT_WIDTH-1:0] down_count[NUM_IDS];
+  // Packed, because Yosys turns an unpacked array with a loop reset into a memory and
+  // then loses the reset of some of its words
+  logic [NUM_IDS-1:0][1:0][COUNT_WIDTH-1:0] epoch_count;
+  logic [NUM_IDS-1:0][COUNT_WIDTH-1:0] down_count;
   logic [COUNT_WIDTH:0] outstanding;
   logic done_epoch;
   logic [1:0] count_up[NUM_IDS];
@@ -447,11 +449,8 @@ module kt_utlb_pipe
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding <= '0;
-      for (int id = 0; id < NUM_IDS; id++) begin
-        epoch_count[id][0] <= '0;
-        epoch_count[id][1] <= '0;
-        down_count[id] <= '0;
-      end
+      epoch_count <= '0;
+      down_count  <= '0;
     end else begin
       if (accept && !done_valid) outstanding <= outstanding + 1'b1;
       else if (!accept && done_valid) outstanding <= outstanding - 1'b1;
