@@ -411,14 +411,17 @@ release, and the case is in the test plan for that part.
        netlist had passed no test. On a smaller netlist the run found that
        Yosys had dropped the reset of single words of arrays that the RTL
        resets in a loop (the epoch counters of IDs 0 and 8 in every
-       ``kt_utlb_pipe``, one set of L2 valid bits and others), so the ports'
+       ``kt_utlb_pipe``, one set of L2 valid bits, L2 LRU bits), so the ports'
        pending flags were X after reset and the first sync never completed.
      - high
      - The gate-level run has a size variant of its own (``syn/gate/``), on
        which Icarus runs about 7 cycles per second, and the testbench's ring
-       width and X checks were fixed. The lost resets are not fixed in this
-       release (listed).
-     - ``make synth-gate``, ``make gatesim`` (fails as listed)
+       width and X checks were fixed. The four arrays are declared packed
+       with one whole reset, which keeps every reset in a Yosys run of each
+       module, and ``make synth`` checks every flop without reset against
+       ``syn/unreset.list``. The netlists have not been rebuilt (listed).
+     - ``make synth-gate``, ``make gatesim`` (fails as listed),
+       ``scripts/reset_check.py`` (fails on the old netlist)
    * - DR-39
      - ``make coverage`` missed 5 of 114 cover points without naming them, and
        a clean CI run took 42 minutes against the aim of 30.

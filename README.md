@@ -604,15 +604,18 @@ Area, synthesis and layout
   clock trees are balanced against each other at the top level. The gated
   clocks are balanced only within the kt_power layout, because no layout of
   the whole block exists.
-- The gate-level test does not pass. In the netlist of `make synth-gate`,
-  and in the full-size netlist of `make synth` too, Yosys dropped the
-  synchronous reset of single words of arrays that the RTL resets in a loop
-  (it inferred them as memories): the epoch-1 counters of IDs 0 and 8 and
-  one `down_count` word in every `kt_utlb_pipe`, one entry's state in each
-  pending queue, one word of the read-error counter of `kt_utlb_resp`, and
-  the valid bits of one L2 set in `kt_l2tlb_meta`. In silicon these would
-  power up random, so a sync could hang and an L2 set could hold valid
-  entries that were never written. In the gate-level run the ports' pending
-  flags are X after reset and the first sync never completes (`make
-  gatesim`). The RTL simulates correctly. The netlists must be synthesized
-  again once the arrays are written so that Yosys keeps their reset.
+- The gate-level test does not pass yet. In the netlists of `make
+  synth-gate` and of the full `make synth`, Yosys had turned unpacked arrays
+  that the RTL resets in a loop into memories and dropped the reset of some
+  words: two words of `epoch_count` and one of `down_count` in every
+  micro-TLB pipe, the valid bits of one L2 set and 381 of the L2's LRU bits.
+  In silicon an L2 set could then hit on garbage and a sync could hang, and
+  in the gate-level run the ports' pending flags were X after reset, so the
+  first sync never completed (`make gatesim`). The RTL now declares these
+  arrays packed with one whole reset, which a Yosys run of each module alone
+  shows keeps every reset, and `make synth` now ends with
+  `scripts/reset_check.py`, which fails on any flop without reset outside
+  the arrays of `syn/unreset.list`. It fails on the previous netlist as it
+  should. No full or gate-size synthesis has been run since, and 67 flops of
+  the previous netlist have no RTL name left, so the check will fail on them
+  until they are identified.
