@@ -23,6 +23,29 @@ def metric(data, key, path):
     return data[key]
 
 
+STAGES = (("1_", "synthesis"), ("2_", "floorplan"), ("3_", "placement"), ("4_", "clock tree"),
+          ("5_1_", "global route"), ("5_2_", "detailed route"), ("5_3_", "fill"), ("6_1_", "fill"),
+          ("6_", "final report"))
+
+
+def stage_times(logs):
+    minutes = {}
+    for log in sorted(logs.glob("[1-6]_*.log")):
+        if log.name.endswith(".tmp.log"):
+            continue
+        match = re.search(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec", log.read_text())
+        if not match:
+            raise ReportError(f"{log}: no elapsed time line")
+        seconds = 3600 * int(match[1] or 0) + 60 * int(match[2]) + float(match[3])
+        stage = next((name for prefix, name in STAGES if log.name.startswith(prefix)), None)
+        if stage is None:
+            raise ReportError(f"{log}: step of no known stage")
+        minutes[stage] = minutes.get(stage, 0) + seconds / 60
+    unfinished = [log.name[:-len(".tmp.log")] for log in sorted(logs.glob("[1-6]_*.tmp.log"))
+                  if not log.with_name(log.name[:-len(".tmp.log")] + ".log").is_file()]
+    return minutes, unfinished
+
+
 def parse_corners(path):
     if not path.is_file():
         raise ReportError(f"missing report {path}")
@@ -72,6 +95,18 @@ def main():
     logs = run / "logs/asap7" / unit / "base"
     reports = run / "reports/asap7" / unit / "base"
     failures = []
+    try:
+        minutes, unfinished = stage_times(logs)
+        if not minutes:
+            raise ReportError(f"no step logs in {logs}")
+    except (ReportError, OSError) as error:
+        print(f"PNR {unit} report error: {error}")
+        sys.exit(1)
+    times = ", ".join(f"{name} {value:.1f}" for name, value in minutes.items())
+    print(f"PNR {unit} minutes per stage: {times}, total {sum(minutes.values()):.1f}")
+    if unfinished:
+        print(f"PNR {unit} step not ended: {', '.join(unfinished)}")
+
     try:
         finish = read_json(logs / "6_report.json")
         cells = metric(finish, "finish__design__instance__count__stdcell", logs / "6_report.json")
