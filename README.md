@@ -119,7 +119,7 @@ mutant m32 surviving, which the prefetch case of `tb_utlb` now kills.
 | Clock on ASAP7 after routing, slow and fast corner, setup and hold | 425 MHz, no negative slack | met in kt_regs, kt_power and kt_fault, worst slack +5.3 ps (hold, kt_regs, WC), other units not yet laid out (see Layout) | `make pnr` |
 | Cells of the full-size design, with the way macros | none | 601,397 and 8 `fakeram7_128x64` | `make synth` |
 | Line, branch and cover-point coverage of the RTL | 90% of lines and branches, every cover point | lines 99.9% (1,547 of 1,549), branches 96.4% (4,674 of 4,848), cover points 124 of 126, missed (see known issues) | `make coverage` |
-| SymbiYosys proofs of the queues, drains, fault writer, Q-Channel, ring table and ring link | pass | 13 of 14 harnesses proved, the command queues also at the reduced size and the link at clock ratios up to 2 and up to 4; `kt_ring_link` proves data stability and at most one take, and fails its two listed handshake properties with free clock ratios (see known issues) | `make formal` |
+| SymbiYosys proofs of the queues, drains, fault writer, Q-Channel, ring table, ring link and L2 superpage clear queue | pass | 14 of 15 harnesses proved, the command queues also at the reduced size and the link at clock ratios up to 2 and up to 4; `kt_ring_link` proves data stability and at most one take, and fails its two listed handshake properties with free clock ratios (see known issues) | `make formal` |
 | Seed sweep of the ring tests, seeds 1001 to 1025 | every seed passes | 18 of 20 ring tests ran all 25 seeds, and every run passed except `qch_stop_ring_traffic` on 1012, 1014, 1023, 1024 and 1025, a fault of the testbench's check, since fixed. `ring_clock_quarter` (1001 to 1013) and `ring_clock_triple` (1001 to 1009) passed every seed run. The other 62 tests of the sweep ran seeds 1001 and 1002 and passed, except `qch_random` on 1001, a fault of the test, since fixed. Run as sweeps of `scripts/regress.sh` on one build before this release's last RTL changes, not as one `make regress` | `make regress` |
 | Ring, link, turn and pipeline models | pass | pass, 7,640,144, 1,812, 4,290,761 and 51,164 states, in 384, 0, 98 and 84 s | `make model` |
 
@@ -227,8 +227,9 @@ floorplan, placement, clock-tree synthesis, routing and the final report at
 corner on the extracted parasitics. `scripts/pnr_report.py` then reads the
 flow's reports and fails the run on a missing report or line it cannot parse,
 an unrouted net, a router DRC violation, or negative setup or hold slack at
-either corner. A run uses `PNR_THREADS` threads (4 by default) and writes to
-`build/pnr_<unit>`.
+either corner. The report also gives the wall-clock minutes of each flow stage, and the
+step in which an unfinished run stopped. A run uses `PNR_THREADS` threads (4
+by default) and writes to `build/pnr_<unit>`.
 
 The seven clock gates are `ICGx1_ASAP7_75t_R` cells in the layout. Clock-tree
 synthesis balances their clock pins with the flops, and the timer checks each
@@ -274,10 +275,17 @@ descriptor table (3,184 bits) to each of the four ports, so the unit alone
 has 13,811 port bits, and a die at 40% utilization has room for 3,616 pins at
 two tracks a pin on one layer pair. Synthesis also adds about 10,100
 buffers to drive the four copies. `syn/config.mk` now places kt_ctx's pins on
-two layer pairs at one track on a die at 30%, which gives 14,592 places, and
-a floorplan and pin placement run with these settings passed. The layout
-itself has not been run again. A wrapper that brings the table out once
-would say more about the full design.
+two layer pairs at one track on a die at 30%. The second run (`make pnr
+PNR_TOP=kt_ctx`, on the previous release's RTL) placed all 13,811 pins in
+the 14,592 places, and global routing left no overflow. Pin access for the
+13,813 terminals took about 25 minutes in each of global and detailed
+routing, and global placement ran 31 routability iterations in 39 minutes.
+After global routing the worst setup path was the reset feed-through from
+`rst_n` to `ports[0].desc_fill_valid` (+19.5 ps at WC, estimated), and the
+worst hold slack +52.6 ps at BC. Detailed routing had 12,891 violations after
+its first iteration and had not ended 3 h 25 min after the start, at a load
+average of about 20, so the unit has no results row yet. A wrapper that
+brings the table out once would say more about the full design.
 
 In the kt_power layout the seven clock-gating cells and the flops that drive
 their enables share one balanced tree (the skew above includes the cells'
@@ -582,11 +590,14 @@ Area, synthesis and layout
   the Area parts of "Misses" and "Walks" in the Keene-TLB architecture).
 - `make pnr` has passed for kt_regs, kt_power and kt_fault. kt_regs and
   kt_power were laid out with the budgets from before they counted from a
-  flop's clock, and kt_fault before its full-flag change. kt_inv with its
-  ring node has not been laid out. The kt_ctx layout stopped at pin
-  placement (see Layout) and has not been run again with the pin settings
-  that fix it. kt_utlb, kt_l2tlb and kt_ptw have not been laid out, because
-  each is past what one layout run can take at full size.
+  flop's clock, and kt_fault before its full-flag change. The kt_ctx layout
+  fits its pins and routes globally without overflow, but its detailed
+  routing had not ended after more than two hours (12,891 violations after
+  the first iteration). Its best figures are the global-routing estimates,
+  +19.5 ps of setup slack at WC and +52.6 ps of hold slack at BC. kt_inv
+  with its ring node has not been laid out, and no layout has used the
+  budgets of this release. kt_utlb, kt_l2tlb and kt_ptw have not been laid
+  out, because each is past what one layout run can take at full size.
 - `make budgets` fails. 31 port groups on paths from `rst_n` (13 in
   kt_l2tlb, 7 in kt_utlb, 5 in kt_ctx, 3 in kt_inv_node, 2 in kt_power, 1 in
   kt_ptw) leave less than the 150 ps wire margin when the reset arrives at
