@@ -498,7 +498,8 @@ release, and the case is in the test plan for that part.
        dropping an INV of that neighbour.
      - high until found
      - Not found in this release (listed).
-     - ``ring_clock_triple`` seed 1009 (fails as listed)
+     - ``ring_clock_triple`` seed 1009 (failed before the last RTL changes
+       moved its power-on values, passes now, stays listed)
    * - DR-46
      - The L2 arbiter grants a prefetch lookup only when no demand lookup
        waits, so a port's prefetch request already sent to the L2 can hold
