@@ -118,7 +118,7 @@ mutant m32 surviving, which the prefetch case of `tb_utlb` now kills.
 | Clock on ASAP7, slow corner, before placement | 425 MHz | met, worst slack +323.4 ps (see Synthesis) | `make synth` |
 | Clock on ASAP7 after routing, slow and fast corner, setup and hold | 425 MHz, no negative slack | met in kt_regs, kt_power and kt_fault, worst slack +5.3 ps (hold, kt_regs, WC), other units not yet laid out (see Layout) | `make pnr` |
 | Cells of the full-size design, with the way macros | none | 601,397 and 8 `fakeram7_128x64` | `make synth` |
-| Line, branch and cover-point coverage of the RTL | 90% of lines and branches, every cover point | lines 99.9% (1,547 of 1,549), branches 96.4% (4,674 of 4,848), cover points 124 of 126, missed (see known issues) | `make coverage` |
+| Line, branch and cover-point coverage of the RTL | 90% of lines and branches, every cover point | lines 100.0% (1,543 of 1,543), branches 96.4% (4,716 of 4,892), cover points 131 of 132, missed (see known issues) | `make coverage` |
 | SymbiYosys proofs of the queues, drains, fault writer, Q-Channel, ring table, ring link and L2 superpage clear queue | pass | 14 of 15 harnesses proved, the command queues also at the reduced size and the link at clock ratios up to 2 and up to 4; `kt_ring_link` proves data stability and at most one take, and fails its two listed handshake properties with free clock ratios (see known issues) | `make formal` |
 | Seed sweep of the ring tests, seeds 1001 to 1025 | every seed passes | 18 of 20 ring tests ran all 25 seeds, and every run passed except `qch_stop_ring_traffic` on 1012, 1014, 1023, 1024 and 1025, a fault of the testbench's check, since fixed. `ring_clock_quarter` (1001 to 1013) and `ring_clock_triple` (1001 to 1009) passed every seed run. The other 62 tests of the sweep ran seeds 1001 and 1002 and passed, except `qch_random` on 1001, a fault of the test, since fixed. Run as sweeps of `scripts/regress.sh` on one build before this release's last RTL changes, not as one `make regress` | `make regress` |
 | Ring, link, turn and pipeline models | pass | pass, 7,640,144, 1,812, 4,290,761 and 51,164 states, in 384, 0, 98 and 84 s | `make model` |
@@ -506,12 +506,12 @@ Tests and proofs
   The kt_power proof leaves the units' idle inputs free, so that the
   instance stays idle while stopped rests on the closed ports and on ring
   neighbours that raise ack only in answer to req.
-- `make coverage` after the last full `make test` reached 124 of 126 cover
-  points. The two misses, `c_command_yields` and `c_older_reset_dropped` of
-  the ring checker in the instance of the top-level testbench, are now hit by
-  `ring_model_hungry` and `ring_older_reset`, and the L2 checker has three
-  new points (`c_search_in_apply`, `c_clear_queue_full`, `c_flash_read`), so
-  the figure of the results table is from before these changes.
+- `make coverage` reaches 131 of 132 cover points. The miss is `c_inv_aged`
+  of the L2 arbiter's checker, an invalidation set read granted while a
+  demand lookup waits. It was hit before the L2's clear queue let set reads
+  and lookups enter in apply cycles, and no test reaches it since. The two
+  ring points that the previous release missed are hit by
+  `ring_model_hungry` and `ring_older_reset`.
 - The secure-flush measurement bounds the clear time by its earliest probe,
   2 cycles after the write, rather than giving the exact cycle.
 - Mutants m10 and m12 survive their tests and are waived with reasons in
