@@ -83,13 +83,14 @@ stages run side by side: the test build starts first, lint, elaboration and
 the proofs run beside it, and the mutants run at the lowest priority on
 copies that share a compiler cache. `make ci` prints the time of each stage,
 and `make test` the slowest runs. A clean run of `bash .ci/run` on this
-release, from a fresh clone on an otherwise idle 8-core machine, took 24
-minutes and passed: 224 passed, 0 failed, with `qch_stop_ring_traffic` and
-`raster_trace` failing as listed known issues, and mutants 26 killed, 2
-proved equivalent and 2 waived. Its stages took 788 s (tests), 1,433 s
-(mutants, beside the tests), 211 s (elaboration), 149 s (proofs) and 92 s
-(lint). The run before it, which took 25 minutes, ended on the newly drawn
-mutant m32 surviving, which the prefetch case of `tb_utlb` now kills.
+release, from a fresh clone with an empty HOME, took 39 minutes and passed:
+234 passed, 0 failed, with `raster_trace` failing as a listed known issue,
+14 of 15 proofs proved with `kt_ring_link` failing as listed, and mutants 26
+killed, 2 proved equivalent and 2 waived. Its stages took 1,292 s (tests),
+2,285 s (mutants, beside the tests), 346 s (elaboration), 215 s (proofs) and
+154 s (lint). A layout run with 4 threads shared the machine throughout
+(load average 10 to 15), so this is not the idle figure of half an hour that
+we aim for. The previous release's run on an idle machine took 24 minutes.
 
 ## Measured results
 
