@@ -219,6 +219,10 @@ page-table read, when any of these holds:
 * ``s`` is not below ``STRTAB_SIZE`` of bank ``w``,
 * the descriptor's ``V`` bit is 0.
 
+``CTRL.ENABLE`` applies to every request. A new ``STRTAB_BASE`` or
+``STRTAB_SIZE`` reaches a stream whose descriptor is cached only after an
+``INV_STREAM`` or ``INV_WORLD`` of the world or an ``INV_ALL``, and a sync.
+
 A descriptor read that returns SLVERR or DECERR on any beat faults the
 request with cause ``DESC_ACCESS``. A secure and a normal request of the same stream use
 two different descriptors and never share a translation.
@@ -521,7 +525,8 @@ Code    Command           Clears
 7       INV_STREAM        The cached descriptor of the stream
 8       INV_ALL           Everything of both worlds (secure bank only)
 9       SYNC              Nothing. Completes when every earlier invalidation
-                          has taken effect in all four instances
+                          of its bank has taken effect in all four
+                          instances
 ======  ================  ====================================================
 
 An invalidation may clear more than it names, never less. A write to
@@ -582,7 +587,8 @@ arrives while its source already holds two. A record is taken only while
 
 Indexes are taken modulo the queue size. ``FQ_PROD`` always reads below
 ``2^FQ_SIZE``, and bits of ``FQ_CONS`` at and above ``FQ_SIZE`` are ignored.
-If ``FQ_SIZE`` is made smaller, ``FQ_PROD`` reads modulo the new size (for
+``FQ_PROD`` advances modulo the size of the moment. A change of ``FQ_SIZE``
+leaves the held index unchanged, and it reads modulo the new size (for
 example 5 with 8 records reads 1 with 4 records). ``FQ_SIZE`` 0 gives a queue
 that is always full. Bits of ``FQ_BASE`` from bit 5 up to bit ``4 + FQ_SIZE``
 are taken as zero. Software should change ``FQ_BASE`` and ``FQ_SIZE`` only
@@ -601,7 +607,7 @@ Word   Bits     Field
 0      6        IMPLICIT: stage-2 fault of a stage-1 table read
 0      7        WORLD
 0      8        WRITE
-0      9        INSTRUCTION
+0      9        INSTRUCTION: ARPROT[2] of a read, 0 for a write
 0      10       PRIVILEGED
 0      13:12    PORT
 0      23:16    STREAM
@@ -614,6 +620,8 @@ Word   Bits     Field
 One record is written per faulting walk, for the first non-speculative
 request attached to it, and one per request that faults with ``STREAM`` or
 ``DESC_ACCESS``. A bare-mode address fault (stage 0) writes no record.
+ASID and VMID are not defined for a stage-0 fault (``STREAM`` or
+``DESC_ACCESS``).
 
 Q-Channel
 ---------
