@@ -307,8 +307,9 @@ a miss has held a full pending queue, the eight writes it releases go
 downstream together, their beats follow at one per cycle, and the gap stays
 until the client pauses. Each new write hit still goes downstream in cycle 2
 meanwhile. A write that finds the order queue full waits in the pending queue,
-so W holds back a hit only when 16 writes are already downstream ahead of
-their data.
+so W holds back a hit only when the order queue is full. The write whose
+last beat waits in the output register has already left the queue, so at
+most 17 writes are downstream ahead of their data.
 
 Micro-TLB area
 ~~~~~~~~~~~~~~
