@@ -156,7 +156,15 @@ Cycle  Step
 6      Request valid downstream
 =====  =========================================================
 
-An L2 hit therefore adds six cycles against a budget of eight.
+An L2 hit alone therefore adds six cycles. The pipeline takes one operation
+a cycle, so each lookup, install or invalidation set read granted ahead of a
+hit and each superpage clear that it waits for adds one more cycle, and an
+SRAM install in the hit's bank adds two. The budget of eight holds while
+these add at most two cycles, as for the second of a port's pair measured
+below. Four ports that miss in one cycle give 9 cycles for the last of them,
+one over the budget, and this case has not been measured. No lookup enters
+while the misses waiting for the walker and the lookups in the pipeline fill
+the four-entry miss queue.
 
 The superpage array has one comparator per entry, and the match-stage search
 and the invalidation clears take turns on it. Every command except the stream

@@ -98,7 +98,7 @@ we aim for. The previous release's run on an idle machine took 24 minutes.
 |---|---|---|---|
 | Micro-TLB hit, cycles added to AR or AW | at most 2 | 2 | `make test` (dr15_hit_latency) |
 | Micro-TLB translations per cycle per port and direction | 1 | 1.00 | `make test` (dr15_hit_latency) |
-| L2 hit, cycles added | at most 8 | 6 | `make test` (dr12_l2_latency) |
+| L2 hit with no other L2 work ahead of it, cycles added | at most 8 | 6 | `make test` (dr12_l2_latency) |
 | L2 hit with one invalidation applying at any cycle of the lookup, cycles added | at most 8 | 6 | `make test` (l2_hit_under_inv) |
 | L2 hit with both command queues kept full, and with the ring flooded as well | none | 6 for the reads that hit (7 of 24); with the flood no read hit and every read walked, at most 147 | `make test` (l2_hit_under_inv) |
 | Second L2 hit of a port's AR and AW pair with one apply, with two applies two cycles apart, and with applies in every other cycle | at most 8 | 8, 8 and 8 | `make test TESTS=tb_l2tlb` (apply_hit_latency) |
