@@ -266,22 +266,23 @@ before and +775.4 ps after. ``search_free`` has a flop of its own for this.
 Derived from ``clear_turn``, which selects the compare operand of all 64
 entries, it started a path of 36 logic levels at +638.4 ps in an earlier run.
 
-The match stage used to read the flop state of a group of eight sets (216
-bits through a 128-way select) and narrow it to one set in the read stage.
-It now reads the one set it needs, 23 bits through a 256-way select. The
-world and global bits of every entry are gone, because the tag's context
-holds the world and the SRAM word holds the global bit, and with them the
-second flash clear by world. The install, the address clear and the
-replacement update share one set decoder, and the tree bits of a set load
-their new values without a read of the old ones.
+The match stage reads only the set it needs, 23 bits through a 256-way
+select. Entries hold no world or global bit, because the tag's context holds
+the world and the SRAM word holds the global bit. The install, the address
+clear and the replacement update share one set decoder, and the tree bits of
+a set load their new values without a read of the old ones.
 
-The superpage array used to compare every entry against the lookup and,
-separately, against each invalidation. Both searches now take turns on one
-comparator per entry, and the low nine page bits, which never matter for a
-2 MiB or 1 GiB entry, are no longer compared or stored. A hit reads only the
-PPN, sizes, permissions and global bit, and answers with the lookup's own
-context and page. A global entry hit from another ASID therefore answers with
+Superpage entries neither store nor compare the low nine page bits, which
+never matter for a 2 MiB or 1 GiB entry. A hit reads only the PPN, sizes,
+permissions and global bit, and answers with the lookup's own context and
+page. A global entry hit from another ASID therefore answers with
 the lookup's ASID, which no consumer compares for a global entry.
+
+The "Before" column is the L2 whose match stage reads a group of eight sets
+(216 bits through a 128-way select), whose entries each hold a world and a
+global bit with a second flash clear by world, and whose superpage entries
+store the low page bits and compare against the lookup and each
+invalidation separately.
 
 What is left is storage and required parallel search. Each of the 5,888
 metadata flops needs its own next-state logic, at least a load select,
@@ -351,13 +352,12 @@ Port glue            1,133    1,133     186   Descriptor asks, fault record
 Total               113,323  101,061  13,745
 ==================  =======  =======  ======  ================================
 
-The cut is in the entries. Invalidation, install overlap and the prefetch
-probe now share one comparator per entry, which leaves three page compares
-(two lookups and the search) and three context compares per entry, and the
-hit select reads 35 bits of an entry instead of 100. Both show in the
-comparator cells, which fall from 9,882 to 5,736 XNOR and XOR cells. The
-read queue and read pipe also no longer hold W beat positions. The W buffer,
-whose RTL did not change, moved by 1,110 cells between the two runs, so
+The cut is in the entries. The shared search comparator leaves three page
+compares (two lookups and the search) and three context compares per entry,
+and the hit select reads 35 bits of an entry instead of 100. Both show in
+the comparator cells, 5,736 XNOR and XOR cells after against 9,882 before.
+The read queue and read pipe of the "After" port hold no W beat positions.
+The W buffer has the same RTL in both runs and differs by 1,110 cells, so
 differences of that size in one module come from the mapping and not from
 the design.
 
@@ -441,12 +441,11 @@ kt_ptw (own)    20,204  20,572  4,307   Eight slots, four fetch slots, attach co
 Total           78,341  68,151  12,557  Area 11,503 µm² before, 9,926 µm² after
 ==============  ======  ======  ======  ==================================================
 
-Each walk cache used to compare every entry three times over: against the
-lookup key, against an install for the overlap search, and against an
-invalidation. Those three searches now take turns on one comparator per
-entry, and the stage-1 cache selects its hit once instead of once for table
-pointers and once for upper pointers. This took about 9,300 cells out of
-kt_pwc. Of the 40,291 that are left, about 15,600 are the 7,584 entry bits
+The shared comparator of each walk cache, and one hit select of the stage-1
+cache for table and upper pointers alike, take about 9,300 cells out of
+kt_pwc. The "Before" column is the walker with three comparators per entry,
+for the lookup, the install overlap and the invalidation, and two stage-1 hit
+selects. Of the 40,291 that are left, about 15,600 are the 7,584 entry bits
 (7,985 flops with the registers) and the load select in front of each,
 because the ASAP7 library has no flop with an enable. The comparators of 96
 entries (51 tag bits for a pointer, 44 for a leaf), the one-hot hit selects
@@ -454,10 +453,9 @@ entries (51 tag bits for a pointer, 44 for a leaf), the one-hot hit selects
 every entry make up the rest. None of this is repeated, so a further cut
 would need fewer or narrower entries.
 
-The pipeline's last stage used to read the whole walk state of its slot
-(179 bits through an 8-way select) although a step only carries 56 of them
-forward. It now reads those, because every step that goes on to a read sets
-the read address and the finishing step sets the result. The slot storage
+The pipeline's last stage reads only the 56 bits of its slot's 179-bit walk
+state that a step carries forward, because every step that goes on to a read
+sets the read address and the finishing step sets the result. The slot storage
 of kt_ptw (walk state, requester record, PTE and the four fetch buffers) is
 held once, and its 8-way selects serve different consumers (pick, check,
 step, read issue, answer), so we left them as they are.
