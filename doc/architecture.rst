@@ -304,10 +304,9 @@ W order queue, and the buffer sends the beats of the write at the head of that
 queue, from the middle of the buffer if that write passed an older one. A
 faulted write takes its turn in the same queue and its beats are dropped.
 
-A write may pass an older write that is still waiting for its translation
-only if the span from the oldest beat still held for downstream to the end
-of its own burst fits in the buffer. Otherwise it issues in order. A burst
-longer than the buffer never fits, so it issues in order and streams through.
+Which writes may pass an older one that still waits for its translation is
+given in *Keene-TLB interface specification*, Ordering and outcomes. A burst
+longer than the buffer issues in order and streams through.
 
 The order queue holds 16 writes, twice the pending queue, because W can trail
 AW by more than eight writes. For example, on the raster trace a write of
@@ -552,19 +551,15 @@ every older command.
 Flush slots
 ~~~~~~~~~~~
 
-The flush slot of a bank always accepts, whatever the queue and the ring
-hold, and the flush is broadcast two cycles after the access phase of the
-APB write, so the units clear every secure entry in that cycle. When a flush
-arrives, every invalidation still in its bank's queue is retired because the
-flush covers it, and the syncs keep their order. A sync carries nothing but
-its bank, so we rebuild the queue in one cycle as that many syncs. For example, a secure queue holding ``INV_S1_ADDR``,
+A flush retires the invalidations still in its bank's queue, as
+*Shootdown ring and sync protocol* (World flush slot) describes. A sync
+carries nothing but its bank, so we rebuild the queue in one cycle as the
+syncs it held. For example, a secure queue holding ``INV_S1_ADDR``,
 ``SYNC``, ``INV_VMID``, ``SYNC`` becomes two syncs after an ``INV_WORLD``,
 and ``CMD_STATUS`` then reads 6 free entries.
 
-The slot holds one message. A flush that arrives while the message is unsent
-shares it: an all command turns a waiting world message into an all message,
-and a world command leaves a waiting all message as it is. After the message
-has left, the next flush takes the slot again.
+The slot holds one message, which a later flush shares while it is unsent.
+After the message has left, the next flush takes the slot again.
 
 Offer order
 ~~~~~~~~~~~
