@@ -709,15 +709,11 @@ package kt_ref_pkg;
     bit [13:0] vmid;
   } fault_record_t;
 
-  // A record expected for one request, with the context its walk runs in. The interface leaves
-  // three fields open, so a record may also carry zero in each of them: INSTRUCTION of a write,
-  // ASID or VMID of a stage that is disabled, and both IDs of a STREAM or DESC_ACCESS fault,
-  // where no usable descriptor was read.
+  // A record expected for one request, with the context its walk runs in. ASID and VMID are
+  // undefined for a STREAM or DESC_ACCESS fault, where no usable descriptor was read.
   typedef struct packed {
     fault_record_t record;
-    bit instruction_may_be_zero;
-    bit asid_may_be_zero;
-    bit vmid_may_be_zero;
+    bit ids_undefined;
     bit s1en;
     bit s2en;
     bit refused_early;
@@ -743,7 +739,7 @@ package kt_ref_pkg;
     prediction.record.implicit = result.implicit;
     prediction.record.world = prot[1];
     prediction.record.write = write;
-    prediction.record.instruction = prot[2];
+    prediction.record.instruction = write ? 1'b0 : prot[2];
     prediction.record.privileged = prot[0];
     prediction.record.port = 2'(port);
     prediction.record.stream = sid;
@@ -753,9 +749,7 @@ package kt_ref_pkg;
     prediction.record.vmid = word0[45:32];
     prediction.s1en = word0[1];
     prediction.s2en = word0[2];
-    prediction.instruction_may_be_zero = write;
-    prediction.asid_may_be_zero = stream_fault || !word0[1];
-    prediction.vmid_may_be_zero = stream_fault || !word0[2];
+    prediction.ids_undefined = stream_fault;
     prediction.refused_early = (ctrl[prot[1]] & CTRL_ENABLE) == '0 ||
         {1'b0, sid} >= strtab_size[prot[1]];
     return prediction;
@@ -783,9 +777,10 @@ package kt_ref_pkg;
   function automatic bit record_matches(record_prediction_t prediction, fault_record_t seen);
     fault_record_t expected;
     expected = prediction.record;
-    if (prediction.instruction_may_be_zero && !seen.instruction) expected.instruction = 1'b0;
-    if (prediction.asid_may_be_zero && seen.asid == '0) expected.asid = '0;
-    if (prediction.vmid_may_be_zero && seen.vmid == '0) expected.vmid = '0;
+    if (prediction.ids_undefined) begin
+      expected.asid = seen.asid;
+      expected.vmid = seen.vmid;
+    end
     return seen == expected;
   endfunction
 

@@ -244,7 +244,8 @@ function automatic void record_response(bit [3:0] id, bit [1:0] resp);
   match_record(world, kt_ref_pkg::decode_record(write.data[0], write.data[1], write.data[2],
                                                 write.data[3]), resp);
   if (resp == RESP_OKAY) begin
-    kt_ref_pkg::fq_prod[world]++;
+    kt_ref_pkg::fq_prod[world] = (kt_ref_pkg::fq_prod[world] + 16'd1) &
+        kt_ref_pkg::fq_index_mask(world);
     records_written[world]++;
   end else begin
     kt_ref_pkg::fq_status[world][1] = 1'b1;
