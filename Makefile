@@ -236,7 +236,8 @@ raster-frame:
 	  +verilator+coverage+file+$(RASTER_FRAME_DIR)/coverage.dat \
 	  > $(RASTER_FRAME_DIR)/run.log 2>&1 || status=$$?; \
 	grep -E '^(MEASURE|RESULT|INFO raster|ERROR)' $(RASTER_FRAME_DIR)/run.log; \
-	grep -q '^RESULT raster_trace PASS$$' $(RASTER_FRAME_DIR)/run.log && [[ $$status == 0 ]]
+	grep -q '^RESULT raster_trace PASS$$' $(RASTER_FRAME_DIR)/run.log && \
+	  grep -q '^RESULT raster_trace.stall PASS$$' $(RASTER_FRAME_DIR)/run.log && [[ $$status == 0 ]]
 
 # The top-level tests over many seeds, outside CI. Each test runs on seeds 1001 up with the
 # plusargs of its line in dv/tests/tests.list, and the seed draws the memory latencies,

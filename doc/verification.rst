@@ -313,12 +313,39 @@ state, and has a cycle watchdog.
 
 ``make test`` builds each testbench once and runs the unit testbenches and
 every line of ``dv/tests/tests.list`` in parallel. A line gives the test and
-its seed, and may add plusargs for that run. A test that fails for a
-known design fault is listed in ``dv/tests/known_issues.list`` with its
-reason and is reported but not counted. A known issue covers only a run that
-finished with a verdict. A run that was not built, timed out, crashed or
-printed no RESULT line fails, and so does a selected test that is not in the
-list.
+its seed, and may add plusargs for that run. A run that was not built, timed
+out, crashed or printed no RESULT line fails, and so does a selected test
+that is not in the list.
+
+A test may print a result of its own for one figure, named after the test
+with a suffix. ``raster_trace`` does this for its stall share
+(``raster_trace.stall``), while its hit rate, SRAM enables, data and protocol
+checks stay in the verdict of ``raster_trace`` itself. A run that fails in
+more than one way, for example with a FAIL line and a Verilator assertion,
+gets every reason behind a count (``2 failures: ...``). The testbench's own
+FAIL line also counts its errors (``3 errors, first: ...``).
+
+Known issues
+~~~~~~~~~~~~
+
+A test that fails for a known reason stays in the suite and is listed in
+``dv/tests/known_issues.list``. An entry names the test, the seed and the
+FAIL reason that it excuses, in quotes, followed by the reason why. In the
+quoted text ``*`` stands for any text, and the text must match the whole FAIL
+reason. For example, this entry excuses one ring model error on seed 1009,
+whatever the fields of the two messages and the cycle are.
+
+.. code-block:: text
+
+   ring_clock_triple 1009 "1 errors, first: ring: instance forwarded RESET origin * after dropping INV origin *" ...
+
+The same test on another seed, a second error on that seed, or any other
+reason fails the stage, and so does a run that could not finish or failed in
+more than one way. A case of a unit testbench is named after its testbench
+with seed 1 (``tb_fault.fault_disabled 1``). ``make test`` prints the excused
+failures and the listed runs that pass, and counts neither an excused failure
+nor a skipped run. An entry that cannot be parsed, or that names a run which
+is not a line of ``dv/tests/tests.list`` or a unit testbench, fails the stage.
 
 The top-level testbench is the largest build, so it starts first. The runs
 named in ``dv/tests/long_runs.list`` start ahead of the rest, longest first,
@@ -350,11 +377,13 @@ kept in ``build/regress/seeds.txt``. For example, a sweep of
 .. code-block:: text
 
    test                          runs failed    CPU  failed seeds
-   qch_stop_ring_traffic           25      5     11  1012 1014 1023 1024 1025 (known issue)
+   qch_stop_ring_traffic           25      5     11  1012 1014 1023 1024 1025
 
 A seed whose run was not built, timed out or crashed is marked
-``(unfinished)``. The target fails when a run fails outside the known issues,
-when a run cannot finish, or when a test ran on fewer seeds than asked. It ends with the
+``(unfinished)``, and a seed whose failure an entry of the known issues
+excuses is marked ``(known issue)``. The target fails when a run fails
+without such an entry, when a run cannot finish, or when a test ran on fewer
+seeds than asked. It ends with the
 reduced-size run above unless ``REGRESS_REDUCED=0`` is given.
 
 Formal proofs

@@ -41,24 +41,26 @@ else
   TEST_LIST=$list TEST_REPORT=$report bash scripts/run_tests.sh "${listed[@]}" || status=1
 fi
 
-# Seeds per test
-known=dv/tests/known_issues.list
-[[ -f $known ]] || known=/dev/null
+# Seeds per test. A failing seed that a known issue excuses is marked, and run_tests.sh has
+# left it out of its count.
 summary=$report/seeds.txt
 total_runs=0 total_failed=0 total_cpu=0
 {
   echo "Seeds $first to $last, CPU seconds per run on average"
   printf '  %-28s %5s %6s %6s  %s\n' test runs failed CPU "failed seeds"
   for test in "$@"; do
-    ran=0 failed=0 unfinished=0 cpu=0 failures=
+    ran=0 failed=0 cpu=0 failures=
     for seed in $(seq "$first" "$last"); do
       result=$runs/$test:$seed.result
       [[ -f $result ]] || continue
       ran=$((ran + 1))
       if grep -qE "^RESULT $test FAIL (build error|wall-clock time-out|exit status|no RESULT)" \
         "$result"; then
-        failed=$((failed + 1)) unfinished=$((unfinished + 1))
+        failed=$((failed + 1))
         failures="$failures $seed(unfinished)"
+      elif grep -qx "$test:$seed $test" "$report/known.txt" 2> /dev/null; then
+        failed=$((failed + 1))
+        failures="$failures $seed(known issue)"
       elif ! grep -q "^RESULT $test PASS$" "$result"; then
         failed=$((failed + 1))
         failures="$failures $seed"
@@ -69,10 +71,6 @@ total_runs=0 total_failed=0 total_cpu=0
     done
     note=
     if ((ran < seeds)); then note=" (ran $ran of $seeds seeds)"; fi
-    if ((failed > unfinished)) && awk -v test="$test" '$1 == test { found = 1 } END { exit !found }' \
-      "$known"; then
-      note="$note (known issue)"
-    fi
     printf '  %-28s %5d %6d %6d %s%s\n' "$test" "$ran" "$failed" $((ran ? cpu / ran : 0)) \
       "$failures" "$note"
     if ((ran < seeds)); then status=1; fi

@@ -40,7 +40,10 @@ if [[ ${1:-} == --one ]]; then
   awk -v id="$id" -v wall="$wall" -v user="$user" -v kernel="$kernel" \
     'BEGIN { printf "%s %.0f %.0f\n", id, wall, user + kernel }' > "$runs/$id.time"
 
-  # Verilator ends a run with %Error or %Fatal on a failed assertion or $fatal
+  # Verilator ends a run with %Error or %Fatal on a failed assertion or $fatal. A test may add
+  # results for figures of its own under its name (raster_trace.stall). A test that fails in
+  # more than one way gets every reason behind a count ("2 failures: ..."), which no known issue
+  # excuses.
   awk -v name="$name" -v fallback="$fallback" -v status="$status" '
     /^RESULT / {
       if ($0 ~ /^RESULT [^ ]+ PASS$/ || $0 ~ /^RESULT [^ ]+ FAIL( .*)?$/) {
@@ -48,8 +51,11 @@ if [[ ${1:-} == --one ]]; then
         reason = $0
         sub(/^RESULT [^ ]+ FAIL ?/, "", reason)
         if (verdict == "FAIL" && reason == "") reason = "no reason given"
-        if (name != "-" && $2 != name) add(name, "FAIL", "result for another test: " $0)
-        else add($2, verdict, reason)
+        if (name != "-" && $2 != name && index($2, name ".") != 1) {
+          add(name, "FAIL", "result for another test: " $0)
+        } else {
+          add($2, verdict, reason)
+        }
       } else {
         add(fallback, "FAIL", "unparsed line: " $0)
       }
@@ -57,8 +63,8 @@ if [[ ${1:-} == --one ]]; then
     }
     /^(\[[^]]*\] )?%(Error|Fatal)/ && error == "" { error = $0 }
     function add(test, verdict, reason) {
-      if (!(test in seen)) { seen[test] = 1; order[++count] = test; state[test] = "PASS" }
-      if (verdict == "FAIL" && state[test] == "PASS") { state[test] = "FAIL"; why[test] = reason }
+      if (!(test in seen)) { seen[test] = 1; order[++count] = test; fails[test] = 0 }
+      if (verdict == "FAIL") why[test] = (fails[test]++ == 0) ? reason : why[test] "; " reason
     }
     END {
       if (status == 124 || status == 137) add(fallback, "FAIL", "wall-clock time-out")
@@ -68,7 +74,9 @@ if [[ ${1:-} == --one ]]; then
       if (count == 0) add(fallback, "FAIL", "no RESULT line")
       for (i = 1; i <= count; i++) {
         test = order[i]
-        print "RESULT " test " " state[test] (state[test] == "FAIL" ? " " why[test] : "")
+        if (fails[test] == 0) print "RESULT " test " PASS"
+        else if (fails[test] == 1) print "RESULT " test " FAIL " why[test]
+        else print "RESULT " test " FAIL " fails[test] " failures: " why[test]
       }
     }' "$log" > "$runs/$id.result"
 
@@ -203,34 +211,87 @@ done
 # Summary
 cat "$runs"/*.result > "$report/results.txt" 2> /dev/null || : > "$report/results.txt"
 cat "$runs"/*.measure > "$report/measurements.txt" 2> /dev/null || : > "$report/measurements.txt"
+# A known issue names a test, its seed and the FAIL reason it excuses, which may hold * for any
+# text. It never excuses a run that could not finish, another seed or another reason. A case of
+# a unit testbench is named after the testbench (tb_fault.fault_disabled), with seed 1.
 known=dv/tests/known_issues.list
 [[ -f $known ]] || known=/dev/null
-# A known issue covers a test that ran and failed, never a run that could not finish
-unrun=' FAIL (build error|wall-clock time-out|exit status|no RESULT line|unparsed line'
-unrun="$unrun|result for another test|.* is not in )"
-awk -v known_file="$known" -v counts="$report/counts.txt" -v unrun="$unrun" '
+unrun='^(build error|wall-clock time-out|exit status|no RESULT line|unparsed line'
+unrun="$unrun|result for another test|.* is not in |[0-9]+ failures: )"
+: > "$report/known.txt"
+mapfile -t results < <(compgen -G "$runs/*.result" || echo /dev/null)
+units=$(for dir in dv/unit/*/; do [[ -d $dir ]] && printf 'tb_%s ' "$(basename "$dir")"; done)
+awk -v known_file="$known" -v suite=dv/tests/tests.list -v units=" $units" \
+  -v counts="$report/counts.txt" -v excused="$report/known.txt" -v unrun="$unrun" '
+  function glob(text, pattern, parts, n, i, at, position, tail) {
+    n = split(pattern, parts, "*")
+    if (n == 1) return text == pattern
+    if (substr(text, 1, length(parts[1])) != parts[1]) return 0
+    position = length(parts[1]) + 1
+    for (i = 2; i < n; i++) {
+      at = index(substr(text, position), parts[i])
+      if (at == 0) return 0
+      position += at - 1 + length(parts[i])
+    }
+    tail = length(text) - length(parts[n]) + 1
+    return tail >= position && substr(text, tail) == parts[n]
+  }
+  function bad(message) { failed++; failures = failures "  " known_file ": " message "\n" }
   BEGIN {
+    while ((getline line < suite) > 0) {
+      if (line ~ /^[[:space:]]*(#|$)/ || split(line, field, " ") < 2) continue
+      in_suite[field[1] " " field[2]] = 1
+    }
     while ((getline line < known_file) > 0) {
-      if (line ~ /^[[:space:]]*(#|$)/) continue
-      if (split(line, field, " ") < 2) {
-        print "Known issue " field[1] " has no reason and is not honoured"
+      if (line ~ /^[[:space:]]*(#|$)/ || line ~ /^cover /) continue
+      if (line !~ /^[^ ]+ [0-9]+ "[^"*][^"]*" +[^ ]/) {
+        bad("unparsed entry, not honoured: " line)
         continue
       }
-      known[field[1]] = 1
+      split(line, field, " ")
+      run = field[1] " " field[2]
+      test = field[1]
+      sub(/\..*/, "", test)
+      if (!(test " " field[2] in in_suite) && !(index(units, " " test " ") && field[2] == 1)) {
+        bad("entry for a run that is not in " suite ": " field[1] " " field[2])
+        continue
+      }
+      text = substr(line, index(line, "\"") + 1)
+      entries[run] = entries[run] SUBSEP substr(text, 1, index(text, "\"") - 1)
     }
   }
+  FNR == 1 {
+    id = FILENAME
+    sub(/.*\//, "", id)
+    sub(/\.result$/, "", id)
+    seed = id ~ /:/ ? substr(id, index(id, ":") + 1) : (id ~ /^tb_/ ? 1 : "-")
+  }
+  {
+    run = (seed == 1 && id ~ /^tb_/ && $2 != id ? id "." $2 : $2) " " seed
+    reason = $0
+    sub(/^RESULT [^ ]+ [^ ]+ ?/, "", reason)
+  }
   $3 == "SKIP" { skipped++; skips = skips "  " $0 "\n"; next }
-  $3 == "PASS" && $2 in known { passed++; known_passed = known_passed "  " $0 "\n"; next }
+  $3 == "PASS" && run in entries { known_passed = known_passed "  " id "  " $0 "\n" }
   $3 == "PASS" { passed++; next }
-  $2 in known && $0 !~ unrun { known_failed = known_failed "  " $0 "\n"; next }
-  { failed++; failures = failures "  " $0 "\n" }
+  run in entries && reason !~ unrun {
+    count = split(substr(entries[run], 2), texts, SUBSEP)
+    for (i = 1; i <= count; i++) {
+      if (glob(reason, texts[i])) {
+        known_failed = known_failed "  " id "  " $0 "\n"
+        print id, $2 > excused
+        next
+      }
+    }
+  }
+  { failed++; failures = failures "  " id "  " $0 "\n" }
   END {
     if (failures != "") printf "Failures:\n%s", failures
-    if (known_failed != "") printf "Known issues, failing and not counted:\n%s", known_failed
+    if (known_failed != "") printf "Known issues, failing as listed, not counted:\n%s", known_failed
     if (known_passed != "") printf "Known issues, now passing:\n%s", known_passed
     if (skips != "") printf "Skipped, not counted:\n%s", skips
     print passed + 0, failed + 0, skipped + 0 > counts
-  }' "$report/results.txt"
+  }' "${results[@]}"
 
 cat "$runs"/*.time 2> /dev/null | sort -k 2,2nr > "$report/times.txt" || true
 echo "The runs took $seconds s"

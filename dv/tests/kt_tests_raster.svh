@@ -771,7 +771,9 @@ function automatic real raster_percent(longint part, longint whole);
 endfunction
 
 // Figures of a variant are printed without a target. The SRAM target counts a cycle in which a
-// bank is enabled, and the per-macro figure is printed beside it.
+// bank is enabled, and the per-macro figure is printed beside it. The stall figure is a result of
+// its own (RESULT <test>.stall), so that a listed miss of the stall target leaves every other check
+// of the run in the test's own verdict.
 function automatic void raster_report(string label, raster_figures_t figures, bit targets);
   real   hit_rate;
   real   enables;
@@ -798,7 +800,12 @@ function automatic void raster_report(string label, raster_figures_t figures, bi
   if (targets) begin
     if (hit_rate < 97.0) fail($sformatf("%s: micro-TLB hit rate %0.2f%%", label, hit_rate));
     if (enables > 0.05) fail($sformatf("%s: %0.4f SRAM enables per translation", label, enables));
-    if (stalls > 3.0) fail($sformatf("%s: stalls in %0.2f%% of address cycles", label, stalls));
+    if (stalls > 3.0) begin
+      $display("RESULT %s.stall FAIL stalls in %0.2f%% of address cycles, target 3%%", test_name,
+               stalls);
+    end else begin
+      $display("RESULT %s.stall PASS", test_name);
+    end
   end
 endfunction
 
