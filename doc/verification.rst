@@ -346,6 +346,8 @@ with seed 1 (``tb_fault.fault_disabled 1``). ``make test`` prints the excused
 failures and the listed runs that pass, and counts neither an excused failure
 nor a skipped run. An entry that cannot be parsed, or that names a run which
 is not a line of ``dv/tests/tests.list`` or a unit testbench, fails the stage.
+The same file lists the cover points that ``make coverage`` may miss (see
+Coverage below).
 
 The top-level testbench is the largest build, so it starts first. The runs
 named in ``dv/tests/long_runs.list`` start ahead of the rest, longest first,
@@ -735,11 +737,52 @@ runs.
 Coverage
 --------
 
-Every test run writes Verilator line, branch and cover-point data, and
-``make coverage`` merges the data of the last ``make test`` and reports the
-shipped RTL only (``rtl`` without the bound checkers and macro models). The
-aim is 90% of lines and of branches. The cover points of the test plan are the
-``cover property`` statements of the bound checkers.
+Every test run writes Verilator line, branch and cover-point data.
+``make coverage`` merges the data of the last ``make test`` and checks three
+targets: 90% of the lines and 90% of the branches of the RTL, and every cover
+point of the test plan hit. The cover points are the ``cover property``
+statements of the bound checkers. Two parts of ``rtl`` are excluded, and no
+line or branch of the RTL is excluded on its own.
+
+===================  ======================================================
+Excluded             Reason
+===================  ======================================================
+``rtl/sva``          The bound checkers belong to the testbench, and their
+                     cover points are counted as cover points
+``rtl/lib/sim``      Behavioural models of the SRAM macro and the clock
+                     gate, which the product takes from the ASAP7 library
+===================  ======================================================
+
+The stage fails when lines or branches are below 90%, and when the data holds
+no run of the top-level testbench, because only ``tb_top`` holds every RTL
+module and the unit testbenches alone would give the figures of a part of the
+design. A small selection of tests (``make test TESTS=...``) therefore fails
+it. ``build/coverage`` keeps the line and branch data per file
+(``line.rtl.info``, ``branch.rtl.info``) and every cover point with its count
+(``cover_points.txt``).
+
+``verilator_coverage`` counts a cover point once for every checker instance
+path. After a full ``make test`` the points below therefore appear twice,
+once under their unit testbench and once under ``tb_top``, and the top-level
+tests must hit the second copy as well. The instances of a generate loop,
+such as the ring nodes of ``tb_ring`` or the micro-TLBs of the four ports,
+share one path with the index ``*``. ``tb_ring`` holds the ring node twice,
+as the four nodes of its random runs and as ``u_single``, the node whose ring
+the directed cases play, so the ring node's points count twice in
+``tb_ring``.
+
+A missed cover point fails the stage unless it is listed in
+``dv/tests/known_issues.list`` as ``cover`` followed by the checker, the point
+and the reason, for example
+
+.. code-block:: text
+
+   cover kt_l2tlb_arb_sva.c_inv_aged an invalidation set read granted while a demand lookup waits; ...
+
+An entry excuses a miss of its point in every instance of its checker. It
+fails the stage when every instance hits the point, so that the entry must
+then be removed, and when the point is no longer in its checker or in the
+data.
 
 The translation units carry the cover points below, each in the bound checker
 of its unit, and the last column names the unit test that hits it. For
@@ -808,7 +851,7 @@ the column names the test written for the case.
    * - ``c_inv_aged`` (kt_l2tlb)
      - An address invalidation read is granted over a waiting
        demand lookup.
-     - ``age_limit``, ``invalidate_window`` of ``tb_l2tlb``
+     - Not hit (a known issue)
    * - ``c_search_in_apply`` (kt_l2tlb)
      - A lookup or install searches the superpage array while the clear of
        the apply in its entry cycle still waits.
@@ -868,33 +911,13 @@ the column names the test written for the case.
      - A descriptor read returns a set with V clear for its world.
      - ``ctx_not_permitted_cached`` of ``tb_ctx``
 
-With ``make JOBS=2 TESTS="tb_utlb tb_l2tlb tb_ptw tb_ctx" test`` followed by
-``make coverage``, all 28 of these points were hit before the three superpage
-clear points were added. Those three are hit by the ``tb_l2tlb`` tests named
-in their rows, each run alone. Of the top-level tests, ``l2_hit_under_inv``,
-``rand_inv_sync``, ``inv_walk_accept_race``, ``inv_port_queue_race`` and
-``rand_mixed`` were run with them. They hit ``c_search_in_apply`` and
-``c_flash_read`` but not ``c_clear_queue_full``, and the rest of the
-top-level suite has not been run since they were added.
+``c_inv_aged`` is not reached since the L2's clear queue lets set reads and
+lookups enter in apply cycles, and it is listed in the known issues.
 
-``verilator_coverage`` counts a cover point once for every checker instance
-path. After a full ``make test`` the points above therefore appear twice, once
-under their unit testbench and once under ``tb_top``, and the top-level tests
-must hit the second copy as well. The instances of a generate loop, such as
-the ring nodes of ``tb_ring`` or the micro-TLBs of the four ports, share one
-path with the index ``*``. ``tb_ring`` holds the ring node twice, as the four
-nodes of its random runs and as ``u_single``, the node whose ring the directed
-cases play, so the ring node's points count twice in ``tb_ring``.
-
-``make coverage`` after a full ``make test`` of the previous release reported 109 of
-114 cover points, 100.0% of lines (1,511) and 97.3% of branches (4,525 of
-4,649). Four of the five missed points were those of ``kt_inv_ring`` under
-``u_single``. The random runs hit them in the four-node ring, but no directed
-case had filled the single node's table or buffer, sent it another node's
-RESET, or kept its kt_inv model from taking an arrival. Each now has a
-directed case in ``tb_ring``, with the expected messages taken from the
-messages that the testbench sent and from the ring rules of the
-specification.
+The random runs of ``tb_ring`` hit the points of ``kt_inv_ring`` in the
+four-node ring, and the directed cases below hit them in ``u_single``. They
+take their expected messages from the messages that the testbench sent and
+from the ring rules of the specification.
 
 .. list-table::
    :header-rows: 1
@@ -922,32 +945,16 @@ specification.
        node 3 are forwarded unchanged and in order and handed over once each.
      - ``ring_handover_held``
 
-With these cases the unit testbenches hit all 61 of their own points, as
-merged by ``verilator_coverage`` from one run of each unit testbench.
+In the instance under ``tb_top``, ``c_older_reset_dropped`` needs an own
+RESET of an older generation that returns after a second reset of the
+instance, which ``ring_older_reset`` makes, and ``c_command_yields`` needs a
+hungry neighbour. The model nodes of ``ring_model_hungry`` follow
+``turn_rule``, so they become hungry and the instance must yield to them.
 
-A full ``make test`` and ``make coverage`` of the merged tree, with the two
-turn points that the turn rule added, reported 124 of 126 cover points, 99.9%
-of lines (1,547 of 1,549) and 96.4% of branches (4,674 of 4,848). Both misses
-were points of ``kt_inv_ring_sva`` in the instance under ``tb_top``, which the
-two instances of ``tb_ring`` hit. ``c_older_reset_dropped`` was the fifth miss
-named above. It needs an own RESET of an older generation that returns after
-a second reset of the instance, and no top-level test reset the instance
-twice while its RESET was on the ring. ``c_command_yields`` needs a hungry
-neighbour, and the top-level ring model never became hungry.
-
-Two top-level tests now reach them. In ``ring_model_hungry`` the model nodes
-follow ``turn_rule``, so they become hungry and the instance must yield to
-them, and ``ring_older_reset`` returns the RESET of the first of two resets
-during the fence of the second. With ``make test TESTS="ring_model_hungry
-ring_older_reset"`` followed by ``make coverage``, the instance under
-``tb_top`` hit ``c_command_yields`` 980 times and ``c_older_reset_dropped``
-once. The clean CI run of this release (``bash .ci/run``), with these tests and
-the three points that the L2's clear queue added, reported 131 of 132 cover
-points, 100.0% of lines (1,543 of 1,543) and 96.4% of branches (4,716 of
-4,892). The one miss is ``c_inv_aged`` of ``kt_l2tlb_arb_sva``, an
-invalidation set read granted while a demand lookup waits. It was hit before
-the clear queue let set reads and lookups enter in apply cycles, and no test
-has been written for it since.
+The clean CI run of this release (``bash .ci/run``, whose ``make coverage``
+read the data of the full ``make test``) reported 131 of 132 cover points,
+100.0% of lines (1,543 of 1,543) and 96.4% of branches (4,716 of 4,892). The
+one miss was ``c_inv_aged``.
 
 Mutants
 -------
