@@ -67,9 +67,13 @@ TB_STAMPS := $(if $(BUILD_TOP),build/test/top/built) $(BUILD_UNITS:%=build/test/
 # starts first because the tests wait for it, and lint, elaboration and the proofs run beside
 # it at a lower priority. The mutants run on their own copies beside everything else, at the
 # lowest priority, so that the tests keep the cores they need.
+# A stage's CPU seconds are those of every process of it that was waited for, so they show
+# what the stage asks of a shared machine beside its wall time.
 CI_STAGES := lint elab formal mutants coverage test
-ci_stage = ( start=$$SECONDS; if $(2) > build/ci/$(1).log 2>&1; then echo 0; else echo 1; fi \
-  > build/ci/$(1).status; echo "CI $(1) took $$((SECONDS - start)) s" > build/ci/$(1).time )
+ci_stage = ( TIMEFORMAT='%0R %0U %0S'; \
+  { time if $(2) > build/ci/$(1).log 2>&1; then echo 0; else echo 1; fi > build/ci/$(1).status; } \
+  2> build/ci/$(1).clock; read -r wall user system < build/ci/$(1).clock; \
+  echo "CI $(1) took $$wall s, $$((user + system)) CPU s" > build/ci/$(1).time )
 
 ci:
 	@rm -rf build/ci; mkdir -p build/ci; \

@@ -1036,8 +1036,9 @@ it at a lower priority, the proofs in parallel, and the mutants run at the
 lowest priority for as long as they need. Coverage starts when the tests are
 done. A stage that fails does not stop the others. At the end the logs are
 printed in the order lint, elaboration, proofs, mutants and coverage, then the
-time of each stage, and then the test log, so that the test summary closes
-the output.
+wall and CPU seconds of each stage, and then the test log, so that the test
+summary closes the output. The CPU seconds show how much of a shared machine
+each stage needs, which the wall times of stages that run side by side do not.
 
 The testbenches are compiled at Verilator's default of ``-Os``. We tried
 ``-O2`` on ``tb_ring`` (``make test-build TESTS=tb_ring JOBS=2 OPT_FAST=-O2``
