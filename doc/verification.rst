@@ -350,9 +350,9 @@ The same file lists the cover points that ``make coverage`` may miss (see
 Coverage below).
 
 The top-level testbench is the largest build, so it starts first. The runs
-named in ``dv/tests/long_runs.list`` start ahead of the rest, longest first,
-because a long run that starts late keeps the whole test stage waiting while
-the other cores sit idle. Each run's wall and CPU seconds go to
+named in ``dv/tests/long_runs.list`` start ahead of the rest, longest first
+by the CPU seconds of a run, because a long run that starts late keeps the
+whole test stage waiting while the other cores sit idle. Each run's wall and CPU seconds go to
 ``build/test/times.txt``, and ``make test`` prints the slowest runs with the
 build time of every testbench.
 
