@@ -756,8 +756,10 @@ Excluded             Reason
 The stage fails when lines or branches are below 90%, and when the data holds
 no run of the top-level testbench, because only ``tb_top`` holds every RTL
 module and the unit testbenches alone would give the figures of a part of the
-design. A small selection of tests (``make test TESTS=...``) therefore fails
-it. ``build/coverage`` keeps the line and branch data per file
+design. A small selection of tests fails it as well. For example, ``make test
+TESTS="raster_trace ring_clock_triple tb_fault"`` followed by ``make
+coverage`` reached 95.7% of lines, 88.8% of branches and 45 of 66 cover
+points. ``build/coverage`` keeps the line and branch data per file
 (``line.rtl.info``, ``branch.rtl.info``) and every cover point with its count
 (``cover_points.txt``).
 
