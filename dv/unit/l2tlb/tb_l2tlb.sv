@@ -17,6 +17,10 @@ module tb_l2tlb;
   localparam int WINDOW_BOUND = 10;
   localparam int EPOCH_BOUND = 200;
 
+  // Waits in the L2 arbiter as its proof gives them
+  localparam int AGE_LIMIT = kt_l2tlb_pkg::AGE_LIMIT;
+  localparam int PREFETCH_BOUND = 32;
+
   logic clk;
   logic rst_n;
   int   cycle;
@@ -217,6 +221,9 @@ module tb_l2tlb;
   model_entry_t model_small[bit [$bits(ctx_t)+VPN_WIDTH-1:0]];
   model_entry_t model_super[$];
 
+  // 4 KiB entries that a command may have cleared without naming them
+  model_entry_t model_loose[bit [$bits(ctx_t)+VPN_WIDTH-1:0]];
+
   function automatic bit super_covers(model_entry_t held, ctx_t ctx, logic [VPN_WIDTH-1:0] vpn);
     super_covers = held.ctx.world == ctx.world && held.ctx.s1_enable == ctx.s1_enable
         && held.ctx.s2_enable == ctx.s2_enable && held.ctx.vmid == ctx.vmid
@@ -230,6 +237,10 @@ module tb_l2tlb;
     end
   endfunction
 
+  function automatic bit model_may_hold(ctx_t ctx, logic [VPN_WIDTH-1:0] vpn);
+    model_may_hold = model_holds(ctx, vpn) || model_loose.exists({ctx, vpn});
+  endfunction
+
   function automatic void model_add(entry_t entry);
     model_entry_t held;
     held = '{
@@ -241,6 +252,7 @@ module tb_l2tlb;
     };
     if (entry.size == PAGE_4K) begin
       model_small[{entry.ctx, entry.vpn}] = held;
+      model_loose.delete({entry.ctx, entry.vpn});
     end else begin
       for (int index = model_super.size() - 1; index >= 0; index--) begin
         if (super_covers(
@@ -258,8 +270,8 @@ module tb_l2tlb;
     end
   endfunction
 
-  // What a command must clear. SRAM keeps global entries per ASID, so an ASID command
-  // reaches the global 4 KiB entries of its own ASID only.
+  // What a command must clear. A global entry of any ASID of the VMID goes with an ASID
+  // command or an address command of any ASID.
   function automatic bit command_covers(inv_cmd_t command, model_entry_t held);
     logic same_vm;
     same_vm = held.ctx.world == command.world && held.ctx.vmid == command.vmid;
@@ -270,9 +282,7 @@ module tb_l2tlb;
       CMD_INV_S1_ADDR_VMID:
       command_covers = same_vm && page_match(held.vpn, command.vpn, held.s1_size);
       CMD_INV_S2_ADDR, CMD_INV_VMID: command_covers = same_vm;
-      CMD_INV_ASID:
-      command_covers = same_vm && (held.ctx.asid == command.asid
-                                   || (held.is_global && held.size != PAGE_4K));
+      CMD_INV_ASID: command_covers = same_vm && (held.ctx.asid == command.asid || held.is_global);
       CMD_INV_WORLD: command_covers = held.ctx.world == command.world;
       CMD_INV_ALL: command_covers = 1'b1;
       default: command_covers = 1'b0;
@@ -283,12 +293,23 @@ module tb_l2tlb;
     command_stales = command.op == CMD_INV_ALL || command.world == world;
   endfunction
 
+  // The SRAM keeps the global bit only in the word, so an ASID command may clear the other
+  // 4 KiB entries of every context of the VMID as well
   function automatic void model_invalidate(inv_cmd_t command);
     bit [$bits(ctx_t)+VPN_WIDTH-1:0] keys[$];
+    bit [$bits(ctx_t)+VPN_WIDTH-1:0] loose_keys[$];
     foreach (model_small[key]) begin
       if (command_covers(command, model_small[key])) keys.push_back(key);
+      else if (command.op == CMD_INV_ASID && model_small[key].ctx.world == command.world
+               && model_small[key].ctx.vmid == command.vmid) begin
+        loose_keys.push_back(key);
+      end
     end
+    foreach (model_loose[key]) if (command_covers(command, model_loose[key])) keys.push_back(key);
+    foreach (loose_keys[index]) model_loose[loose_keys[index]] = model_small[loose_keys[index]];
+    foreach (keys[index]) model_loose.delete(keys[index]);
     foreach (keys[index]) model_small.delete(keys[index]);
+    foreach (loose_keys[index]) model_small.delete(loose_keys[index]);
     for (int index = model_super.size() - 1; index >= 0; index--) begin
       if (command_covers(command, model_super[index])) model_super.delete(index);
     end
@@ -410,6 +431,10 @@ module tb_l2tlb;
   logic window_world;
   bit check_round_robin;
   bit check_demand_first;
+  int prefetches_aged;
+  int inv_aged_grants;
+  ctx_t watch_ctx;
+  int watch_write_cycle;
   int round_robin_checks;
   int last_round_robin_port;
   int epoch_flip_cycle;
@@ -417,6 +442,10 @@ module tb_l2tlb;
 
   always @(posedge clk) begin
     if (rst_n && dut.sram_enable_any) sram_enables <= sram_enables + 1;
+    if (rst_n && dut.u_arb.grant_inv && dut.u_arb.demand != '0)
+      inv_aged_grants <= inv_aged_grants + 1;
+    if (rst_n && dut.sram_write && dut.r_op.ctx == watch_ctx && watch_write_cycle < 0)
+      watch_write_cycle <= cycle;
   end
 
   // Per-cycle model: handshakes, walker, fills, invalidations, then new requests
@@ -454,6 +483,7 @@ module tb_l2tlb;
     rsp_queue.delete();
     answers.delete();
     model_small.delete();
+    model_loose.delete();
     model_super.delete();
     walk_rsp_valid <= 1'b0;
     walk_req_ready <= 1'b0;
@@ -481,9 +511,17 @@ module tb_l2tlb;
       end
     end
 
+    // A prefetch may pass waiting demand requests only once it has waited the age limit
     if (check_demand_first && accepted_port >= 0 && demand != '0
         && drive_req[accepted_port].prefetch) begin
-      fail("prefetch accepted while a demand request waited");
+      int id;
+      id = tag_owner[accepted_port][drive_req[accepted_port].tag];
+      if (cycle - requests[id].present_cycle < AGE_LIMIT)
+        fail($sformatf(
+             "prefetch accepted after %0d cycles while a demand request waited",
+             cycle - requests[id].present_cycle
+             ));
+      else prefetches_aged++;
     end
     if (check_round_robin && demand == '1) begin
       if (accepted_port < 0) begin
@@ -646,7 +684,7 @@ module tb_l2tlb;
               generation_of(requests[id].ctx.world, requests[id].ctx.vmid), want_fault.cause,
               fill.entry, want);
         end
-        if (!fill.stale && !model_holds(requests[id].ctx, requests[id].vpn))
+        if (!fill.stale && !model_may_hold(requests[id].ctx, requests[id].vpn))
           fail($sformatf("port %0d hit on vpn %h that the L2 cannot hold", port, requests[id].vpn));
         if (requests[id].in_window) window_hits++;
       end
@@ -881,6 +919,19 @@ module tb_l2tlb;
     if (!requests[id].walked) fail($sformatf("%s: expected a walk for vpn %h", what, vpn));
   endtask
 
+  // Whether the build's context table and superpage array hold a test's working set. At
+  // smaller sizes a test still checks that nothing cleared hits, but it lets entries that it
+  // keeps be replaced.
+  function automatic bit sizes_hold(int contexts, int superpages);
+    sizes_hold = L2_CTX_ENTRIES >= contexts && L2_SUPER_ENTRIES >= superpages;
+  endfunction
+
+  task automatic expect_kept(bit fits, int port, ctx_t ctx, logic [VPN_WIDTH-1:0] vpn, string what);
+    int id;
+    if (fits) expect_hit(port, ctx, vpn, what);
+    else lookup(port, ctx, vpn, id);
+  endtask
+
   function automatic ctx_t context_of(logic world, int vmid, int asid, bit s1_enable = 1'b1,
                                       bit s2_enable = 1'b1);
     context_of = '{
@@ -909,6 +960,10 @@ module tb_l2tlb;
     present_from = 0;
     check_round_robin = 1'b0;
     check_demand_first = 1'b0;
+    prefetches_aged = 0;
+    inv_aged_grants = 0;
+    watch_ctx = '1;
+    watch_write_cycle = -1;
     round_robin_checks = 0;
     epoch_watch = 1'b0;
     invalidate_per_mille = 3;
@@ -1133,7 +1188,10 @@ module tb_l2tlb;
         last_demand = requests[ids[index]].accept_cycle;
       end
     end
-    if (first_prefetch < last_demand) fail("prefetch served before the demand requests");
+    if (first_prefetch < requests[ids[0]].present_cycle + AGE_LIMIT)
+      fail("prefetch served before the age limit");
+    if (prefetches_aged == 0 || first_prefetch > last_demand)
+      fail("no prefetch passed the demand requests at the age limit");
     finish_test();
   endtask
 
@@ -1328,7 +1386,9 @@ module tb_l2tlb;
     ctx_t split;
     ctx_t plain;
     ctx_t neighbour;
+    bit   fits;
     start_test("splinter_invalidate");
+    fits = sizes_hold(3, 2);
     split = context_of(1, 3, 1);
     plain = context_of(1, 3, 2);
     neighbour = context_of(1, 3, 3);
@@ -1345,8 +1405,9 @@ module tb_l2tlb;
     for (int index = 0; index < 4; index++) begin
       expect_walk(index, split, page(3, index, 5 * index), "splinter after invalidation");
     end
-    for (int index = 0; index < 3; index++) expect_hit(index, plain, page(0, 1, index), "plain");
-    expect_hit(3, neighbour, page(3, 0, 5), "neighbour");
+    for (int index = 0; index < 3; index++)
+      expect_kept(fits, index, plain, page(0, 1, index), "plain");
+    expect_kept(fits, 3, neighbour, page(3, 0, 5), "neighbour");
 
     apply(CMD_INV_S1_ADDR, 1'b1, 3, 1, page(4, 3, 7));
     wait_not_busy();
@@ -1356,8 +1417,8 @@ module tb_l2tlb;
     apply(CMD_INV_S1_ADDR, 1'b1, 3, 2, page(0, 1, 0));
     wait_not_busy();
     expect_walk(0, plain, page(0, 1, 0), "plain page invalidated");
-    expect_hit(1, plain, page(0, 1, 1), "plain neighbour kept");
-    expect_hit(2, plain, page(0, 1, 2), "plain neighbour kept");
+    expect_kept(fits, 1, plain, page(0, 1, 1), "plain neighbour kept");
+    expect_kept(fits, 2, plain, page(0, 1, 2), "plain neighbour kept");
     finish_test();
   endtask
 
@@ -1420,7 +1481,9 @@ module tb_l2tlb;
     ctx_t contexts[8];
     cmd_op_e ops[8];
     int id;
+    bit fits;
     start_test("invalidate_scopes");
+    fits = sizes_hold(8, 16);
     for (int index = 0; index < 8; index++) begin
       contexts[index] = context_of(index[2], 1 + index[1], 1 + index[0]);
     end
@@ -1464,7 +1527,9 @@ module tb_l2tlb;
         };
         foreach (pages[slot]) begin
           if (model_holds(contexts[index], pages[slot]))
-            expect_hit(index % 4, contexts[index], pages[slot], ops[number].name());
+            expect_kept(fits, index % 4, contexts[index], pages[slot], ops[number].name());
+          else if (model_may_hold(contexts[index], pages[slot]))
+            lookup(index % 4, contexts[index], pages[slot], id);
           else expect_walk(index % 4, contexts[index], pages[slot], ops[number].name());
         end
       end
@@ -1601,8 +1666,13 @@ module tb_l2tlb;
     $display(
         "INFO random: %0d requests, %0d hits, %0d walks, %0d merged, %0d stale fills, %0d SRAM enables",
         request_count, hit_fills, walk_requests, merged_walks, stale_fills, sram_enables);
-    if (hit_fills < 1000 || merged_walks < 10 || stale_fills < 10)
+    // Smaller tables hold fewer of the pages, so fewer requests hit and merge
+    if (sizes_hold(16, 64)) begin
+      if (hit_fills < 1000 || merged_walks < 10 || stale_fills < 10)
+        fail("random traffic reached too few hits, merges or stale answers");
+    end else if (hit_fills < 20 || merged_walks < 1 || stale_fills < 10) begin
       fail("random traffic reached too few hits, merges or stale answers");
+    end
     finish_test();
   endtask
 
@@ -1621,8 +1691,34 @@ module tb_l2tlb;
     drain();
     $display("INFO context_thrash: %0d requests, %0d hits, %0d walks", request_count, hit_fills,
              walk_requests);
-    if (hit_fills < 1000) fail("context thrash reached too few hits");
+    if (hit_fills < (sizes_hold(16, 64) ? 1000 : 20)) fail("context thrash reached too few hits");
     finish_test();
+  endtask
+
+  // Hit traffic: one page per port from first_port up, of the port's context in turn
+  task automatic fill_traffic(ctx_t contexts[$], int first_port);
+    for (int port = first_port; port < NUM_PORTS; port++) begin
+      expect_walk(port, contexts[port%contexts.size()], page(0, 20, port), "traffic fill");
+    end
+  endtask
+
+  function automatic void queue_traffic(ctx_t contexts[$], int first_port, int rounds,
+                                        ref int ids[$]);
+    for (int round = 0; round < rounds; round++) begin
+      for (int port = first_port; port < NUM_PORTS; port++) begin
+        ids.push_back(send(port, contexts[port%contexts.size()], page(0, 20, port)));
+      end
+    end
+  endfunction
+
+  // Waits for every request of the list and gives the last cycle that one was accepted
+  task automatic wait_all(int ids[$], output int last_accept);
+    last_accept = 0;
+    foreach (ids[index]) begin
+      wait_done(ids[index]);
+      if (requests[ids[index]].accept_cycle > last_accept)
+        last_accept = requests[ids[index]].accept_cycle;
+    end
   endtask
 
   // An address invalidation read and a walk install, each waiting behind demand lookups on
@@ -1641,18 +1737,13 @@ module tb_l2tlb;
     traffic = context_of(1, 4, 4);
     cleared = context_of(0, 5, 5);
     walked  = context_of(1, 6, 6);
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      expect_walk(port, traffic, page(0, 20, port), "traffic fill");
-    end
+    fill_traffic('{traffic}, 0);
     expect_walk(0, cleared, page(0, 21, 0), "fill of the invalidated page");
     repeat (4) @(posedge clk);
 
     walker_next_latency = 30;
     miss = send(0, walked, page(0, 22, 1));
-    for (int round = 0; round < 60; round++) begin
-      for (int port = 0; port < NUM_PORTS; port++)
-      ids.push_back(send(port, traffic, page(0, 20, port)));
-    end
+    queue_traffic('{traffic}, 0, 60, ids);
     repeat (8) @(posedge clk);
 
     // Set read under full demand traffic
@@ -1672,13 +1763,8 @@ module tb_l2tlb;
 
     // Install under the same traffic
     wait_done(miss);
-    last_accept = 0;
-    foreach (ids[index]) begin
-      wait_done(ids[index]);
-      if (requests[ids[index]].walked) fail("traffic lookup missed");
-      if (requests[ids[index]].accept_cycle > last_accept)
-        last_accept = requests[ids[index]].accept_cycle;
-    end
+    wait_all(ids, last_accept);
+    foreach (ids[index]) if (requests[ids[index]].walked) fail("traffic lookup missed");
     if (!requests[miss].walked) fail("miss did not walk");
     if (requests[miss].fill_cycle >= last_accept) fail("install waited for the traffic to end");
     $display("INFO age_limit: set read busy %0d cycles, walk answer to fill %0d cycles",
@@ -1686,6 +1772,134 @@ module tb_l2tlb;
 
     expect_walk(1, cleared, page(0, 21, 0), "invalidated page");
     expect_hit(2, walked, page(0, 22, 1), "page installed under traffic");
+    finish_test();
+  endtask
+
+  // A global 4 KiB page read through two ASIDs has a copy under each context's tag. An ASID
+  // command or an address command of either ASID must clear both copies.
+  task automatic test_asid_global();
+    ctx_t first;
+    ctx_t second;
+    cmd_op_e ops[2];
+    logic [VPN_WIDTH-1:0] pages[2];
+    start_test("asid_global");
+    ops = '{CMD_INV_ASID, CMD_INV_S1_ADDR};
+    for (int world = 0; world < NUM_WORLDS; world++) begin
+      first  = context_of(1'(world), 4, 10);
+      second = context_of(1'(world), 4, 11);
+      foreach (ops[number]) begin
+        pages = '{page(16, number, 7), page(19, number, 7)};
+        foreach (pages[slot]) begin
+          string what;
+          what =
+              $sformatf("%s of ASID 11, world %0d, vpn %h", ops[number].name(), world, pages[slot]);
+          expect_walk(0, first, pages[slot], "first ASID");
+          expect_walk(0, second, pages[slot], "second ASID");
+          expect_hit(0, first, pages[slot], "first ASID again");
+          inv_tables_changed <= 1'b1;
+          apply(ops[number], 1'(world), 4, 11, pages[slot]);
+          inv_tables_changed <= 1'b0;
+          wait_not_busy();
+          expect_walk(0, first, pages[slot], what);
+          expect_walk(0, second, pages[slot], what);
+        end
+      end
+    end
+    finish_test();
+  endtask
+
+  // With two context tags, a lookup of one context in the read stage and one of another in
+  // the match stage carry both. A walk answer of a third context must wait for a free tag
+  // and still install while the lookups go on.
+  task automatic test_tag_pressure();
+    ctx_t contexts[$];
+    ctx_t walked;
+    int ids[$];
+    int miss;
+    int last_accept;
+    start_test("tag_pressure");
+    contexts = '{context_of(0, 3, 0, 1'b0, 1'b1), context_of(1, 3, 0, 1'b0, 1'b1)};
+    walked = context_of(0, 5, 0, 1'b0, 1'b1);
+    watch_ctx = walked;
+    fill_traffic(contexts, 0);
+    repeat (4) @(posedge clk);
+
+    walker_next_latency = 30;
+    miss = send(0, walked, page(0, 31, 1));
+    queue_traffic(contexts, 0, 60, ids);
+    wait_done(miss);
+    wait_all(ids, last_accept);
+    if (!requests[miss].walked) fail("miss did not walk");
+    if (requests[miss].fill_cycle >= last_accept) fail("install waited for the traffic to end");
+    if (watch_write_cycle < 0 || watch_write_cycle >= last_accept)
+      fail("page not written to SRAM while the traffic went on");
+    $display("INFO tag_pressure: walk answer to fill %0d cycles",
+             requests[miss].fill_cycle - answers[requests[miss].answer].accept_cycle);
+    expect_kept(sizes_hold(3, 0), 1, walked, page(0, 31, 1), "page installed under traffic");
+    finish_test();
+  endtask
+
+  // A prefetch lookup waits behind demand lookups on the other three ports for at most the
+  // arbiter's bound
+  task automatic test_prefetch_age();
+    ctx_t traffic;
+    ctx_t prefetched;
+    int ids[$];
+    int prefetch;
+    int last_accept;
+    int waited;
+    start_test("prefetch_age");
+    traffic = context_of(1, 4, 4);
+    prefetched = context_of(1, 3, 3);
+    fill_traffic('{traffic}, 1);
+    repeat (4) @(posedge clk);
+
+    check_demand_first = 1'b1;
+    queue_traffic('{traffic}, 1, 80, ids);
+    repeat (10) @(posedge clk);
+    prefetch = send(0, prefetched, page(0, 23, 1), 1'b1);
+    wait_done(prefetch);
+    wait_all(ids, last_accept);
+    check_demand_first = 1'b0;
+    waited = requests[prefetch].accept_cycle - requests[prefetch].present_cycle;
+    $display("MEASURE tb_l2tlb prefetch_wait_under_demand %0d cycles bound %0d", waited,
+             PREFETCH_BOUND);
+    if (requests[prefetch].accept_cycle >= last_accept)
+      fail("prefetch waited for the demand traffic to end");
+    if (waited >= PREFETCH_BOUND) fail($sformatf("prefetch waited %0d cycles", waited));
+    finish_test();
+  endtask
+
+  // An address invalidation applied in a cycle without a lookup starts its set read while
+  // demand lookups on all four ports begin the cycle after. The read waits for the age limit
+  // and then passes them.
+  task automatic test_inv_aged();
+    ctx_t traffic;
+    ctx_t cleared;
+    int ids[$];
+    int busy_cycles;
+    start_test("inv_aged");
+    traffic = context_of(1, 4, 4);
+    cleared = context_of(0, 5, 5);
+    fill_traffic('{traffic}, 0);
+    for (int offset = 0; offset < 4; offset++) begin
+      expect_walk(0, cleared, page(0, 21, offset), "fill of the invalidated page");
+      repeat (4) @(posedge clk);
+      present_from = cycle + 2 + offset;
+      queue_traffic('{traffic}, 0, 10, ids);
+      apply(CMD_INV_S1_ADDR, 1'b0, 5, 5, page(0, 21, offset));
+      busy_cycles = 0;
+      do begin
+        @(negedge clk);
+        if (inv_if.busy) busy_cycles++;
+      end while (inv_if.busy);
+      if (busy_cycles > WINDOW_BOUND) fail($sformatf("set read waited %0d cycles", busy_cycles));
+      drain();
+      present_from = 0;
+      expect_walk(1, cleared, page(0, 21, offset), "invalidated page");
+    end
+    $display("INFO inv_aged: %0d set reads granted over demand lookups", inv_aged_grants);
+    if (inv_aged_grants == 0) fail("no set read passed a waiting demand lookup");
     finish_test();
   endtask
 
@@ -1931,6 +2145,10 @@ module tb_l2tlb;
     if (only == "" || only == "age_limit") test_age_limit();
     if (only == "" || only == "walk_epoch") test_walk_epoch();
     if (only == "" || only == "apply_hit_latency") test_apply_hit_latency();
+    if (only == "" || only == "asid_global") test_asid_global();
+    if (only == "" || only == "tag_pressure") test_tag_pressure();
+    if (only == "" || only == "prefetch_age") test_prefetch_age();
+    if (only == "" || only == "inv_aged") test_inv_aged();
     $finish;
   end
 endmodule
