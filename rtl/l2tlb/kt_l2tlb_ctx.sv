@@ -32,6 +32,7 @@ module kt_l2tlb_ctx
 );
   logic [L2_CTX_ENTRIES-1:0] valid;
   logic [L2_CTX_ENTRIES-1:0] occupied;
+  logic [L2_CTX_ENTRIES-1:0] holds_global;
   ctx_t contexts[L2_CTX_ENTRIES];
   logic [L2_CTX_TAG_WIDTH-1:0] pointer;
 
@@ -85,7 +86,9 @@ module kt_l2tlb_ctx
   end
 
   // Scope of an invalidation. An address command also reaches the global entries
-  // that other ASIDs of the VMID keep under their own tags.
+  // that other ASIDs of the VMID keep under their own tags. An ASID command clears the
+  // whole of every context of the VMID that has held a global entry since its last clear,
+  // because the SRAM keeps the global bit only in the word.
   always_comb begin
     for (int entry = 0; entry < L2_CTX_ENTRIES; entry++) begin
       logic same_vm;
@@ -99,7 +102,7 @@ module kt_l2tlb_ctx
           cover_all[entry] = same_vm && same_as;
           cover_global[entry] = same_vm && !same_as;
         end
-        CMD_INV_ASID: cover_all[entry] = same_vm && same_as;
+        CMD_INV_ASID: cover_all[entry] = same_vm && (same_as || holds_global[entry]);
         CMD_INV_S1_ADDR_VMID, CMD_INV_S2_ADDR, CMD_INV_VMID: cover_all[entry] = same_vm;
         CMD_INV_WORLD: cover_all[entry] = valid[entry] && contexts[entry].world == cmd.world;
         CMD_INV_ALL: cover_all[entry] = valid[entry];
@@ -112,21 +115,25 @@ module kt_l2tlb_ctx
     if (!rst_n) begin
       valid <= '0;
       occupied <= '0;
+      holds_global <= '0;
       splintered <= '0;
       splintered_global <= '0;
       pointer <= '0;
     end else begin
       occupied <= occupied & ~flash;
+      holds_global <= holds_global & ~flash;
       splintered <= splintered & ~flash;
       splintered_global <= splintered_global & ~flash;
       if (write_valid) begin
         occupied[write_tag] <= 1'b1;
+        if (write_global) holds_global[write_tag] <= 1'b1;
         if (write_splintered) splintered[write_tag] <= 1'b1;
         if (write_splintered && write_global) splintered_global[write_tag] <= 1'b1;
       end
       if (allocate) begin
         valid[allocate_tag] <= 1'b1;
         occupied[allocate_tag] <= 1'b0;
+        holds_global[allocate_tag] <= 1'b0;
         splintered[allocate_tag] <= 1'b0;
         splintered_global[allocate_tag] <= 1'b0;
         if (!(|free) && !(|empty)) pointer <= allocate_tag + 1'b1;
