@@ -289,6 +289,8 @@ module kt_l2tlb
   logic allocate;
   logic [L2_CTX_TAG_WIDTH-1:0] allocate_tag;
   logic [L2_CTX_ENTRIES-1:0] in_use;
+  logic tag_spare;
+  logic tag_wait;
 
   // An SRAM install writes in the read stage, so the next operation must keep off its bank
   always_comb begin
@@ -309,7 +311,7 @@ module kt_l2tlb
   // apply is searched before that apply's clear, and it is stale if of the command's world.
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      lookup_valid[port] = port_req_valid[port] && lookup_room && search_free
+      lookup_valid[port] = port_req_valid[port] && lookup_room && search_free && !tag_wait
           && !bank_block[port_req[port].addr[PAGE_SHIFT]];
       lookup_prefetch[port] = port_req[port].prefetch;
       start_stale[port] = port_req[port].stale || window[port_req[port].ctx.world]
@@ -323,7 +325,7 @@ module kt_l2tlb
   assign install_in_pipe = (m_valid && m_op.kind == OP_INSTALL)
       || (r_valid && r_op.kind == OP_INSTALL);
   assign install_waiting = install_head_valid && !install_in_pipe;
-  assign install_valid = install_waiting && search_free
+  assign install_valid = install_waiting && search_free && !(install_sram && !tag_spare)
       && !(install_sram && bank_block[install_head.rsp.entry.vpn[0]]);
 
   assign inv_in_pipe = (m_valid && m_op.kind == OP_INV_READ)
@@ -367,7 +369,13 @@ module kt_l2tlb
     end
   end
 
-  assign allocate = grant_install && install_sram && !ctx_hit;
+  // The match and read stages carry at most two tags, so only a table of two can have
+  // none free of them. There an SRAM install waits, and no lookup enters meanwhile, so a
+  // tag leaves the pipeline within two cycles.
+  assign tag_spare = L2_CTX_ENTRIES > 2 || !(&in_use);
+  assign tag_wait  = install_waiting && install_sram && !tag_spare;
+
+  assign allocate  = grant_install && install_sram && !ctx_hit;
 
   always_comb begin
     a_op = '0;

@@ -11,7 +11,8 @@ module kt_l2tlb_ctx
     output logic [L2_CTX_TAG_WIDTH-1:0] lookup_tag,
 
     // Allocation for an install whose context has no tag. Tags carried by the match
-    // and read stages are never chosen, so no lookup in flight can see a reused tag.
+    // and read stages are never chosen, so no lookup in flight can see a reused tag. The
+    // L2 allocates only while at least one tag is free of them.
     input logic allocate,
     input logic [L2_CTX_ENTRIES-1:0] in_use,
     output logic [L2_CTX_TAG_WIDTH-1:0] allocate_tag,
