@@ -158,6 +158,34 @@ Cycle  Step
 
 An L2 hit therefore adds six cycles against a budget of eight.
 
+The arbiter grants one operation per cycle. Demand lookups of the four ports
+are served round-robin, and invalidation set reads, installs and prefetch
+lookups take the cycles without one, in that order. Each of these three has
+an age limit of four cycles (``AGE_LIMIT``), after which it goes ahead of the
+demand lookups. Without it a prefetch could wait for as long as the other
+ports kept the L2 busy, and a sync would wait with it, because the prefetch
+counts against the epoch of its start.
+
+The age limit also bounds what the aged grants can add to an L2 hit. After a
+grant a source must wait four more cycles to age again, and the arbiter makes
+at most two aged grants in a row while a demand lookup waits. A demand lookup
+that meets no other demand lookup therefore waits at most two cycles and is
+valid downstream by cycle 8. The proof ``kt_l2tlb_arb`` of ``make formal``
+gives these bounds on the wait in the arbiter:
+
+=====================================================  ==================
+Request                                                Wait, cycles
+=====================================================  ==================
+Demand lookup with no other demand lookup              at most 2
+Demand lookup with all four ports waiting              at most 9
+Install or invalidation set read                       at most 6
+Prefetch lookup                                        at most 31
+=====================================================  ==================
+
+For example, with demand lookups on three ports in every cycle, a prefetch of
+the fourth port enters after four cycles (``prefetch_age`` of ``make test
+TESTS=tb_l2tlb``).
+
 The superpage array has one comparator per entry, and the match-stage search
 and the invalidation clears take turns on it. Every command except the stream
 and sync commands can clear superpage entries. From its apply such a command

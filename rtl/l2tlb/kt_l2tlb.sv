@@ -268,6 +268,7 @@ module kt_l2tlb
   logic lookup_room;
   logic [NUM_PORTS-1:0] lookup_valid;
   logic [NUM_PORTS-1:0] lookup_prefetch;
+  logic prefetch_waiting;
   logic install_usable;
   logic install_sram;
   logic install_super;
@@ -319,6 +320,8 @@ module kt_l2tlb
     end
   end
 
+  assign prefetch_waiting = |(port_req_valid & lookup_prefetch);
+
   assign install_usable = !install_head.rsp.stale && install_head.rsp.fault.cause == FAULT_NONE;
   assign install_sram = install_usable && install_head.rsp.entry.size == PAGE_4K;
   assign install_super = install_usable && install_head.rsp.entry.size != PAGE_4K;
@@ -340,6 +343,7 @@ module kt_l2tlb
       .lookup_prefetch(lookup_prefetch),
       .install_valid(install_valid),
       .inv_valid(inv_valid),
+      .prefetch_waiting(prefetch_waiting),
       .install_waiting(install_waiting),
       .inv_waiting(inv_waiting),
       .grant_lookup(grant_lookup),

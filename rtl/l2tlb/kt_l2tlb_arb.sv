@@ -1,5 +1,6 @@
 // L2 pipeline arbiter: one operation per cycle, demand lookups ahead of invalidation reads,
-// installs and prefetches, with an age limit for the middle two
+// installs and prefetches. Each of those three gets an age limit, after which it goes ahead
+// of demand, but never more than two aged grants in a row while a demand lookup waits.
 module kt_l2tlb_arb
   import kt_pkg::*;
   import kt_l2tlb_pkg::*;
@@ -14,6 +15,7 @@ module kt_l2tlb_arb
     input logic inv_valid,
 
     // Requests that are waiting, whether or not they can enter
+    input logic prefetch_waiting,
     input logic install_waiting,
     input logic inv_waiting,
 
@@ -23,20 +25,27 @@ module kt_l2tlb_arb
 );
   logic [PORT_WIDTH-1:0] demand_pointer;
   logic [PORT_WIDTH-1:0] prefetch_pointer;
+  logic [AGE_WIDTH-1:0] prefetch_age;
   logic [AGE_WIDTH-1:0] install_age;
   logic [AGE_WIDTH-1:0] inv_age;
+  logic [1:0] aged_run;
 
   logic [NUM_PORTS-1:0] demand;
   logic [NUM_PORTS-1:0] prefetch;
   logic [NUM_PORTS-1:0] demand_pick;
   logic [NUM_PORTS-1:0] prefetch_pick;
+  logic prefetch_aged;
   logic install_aged;
   logic inv_aged;
+  logic aged_turn;
+  logic aged_grant;
 
   assign demand = lookup_valid & ~lookup_prefetch;
   assign prefetch = lookup_valid & lookup_prefetch;
+  assign prefetch_aged = prefetch_age == AGE_WIDTH'(AGE_LIMIT);
   assign install_aged = install_age == AGE_WIDTH'(AGE_LIMIT);
   assign inv_aged = inv_age == AGE_WIDTH'(AGE_LIMIT);
+  assign aged_turn = aged_run != 2'(AGED_RUN);
 
   // Round-robin picks
   function automatic logic [NUM_PORTS-1:0] rotate_pick(logic [NUM_PORTS-1:0] requests,
@@ -62,12 +71,25 @@ module kt_l2tlb_arb
     grant_lookup = '0;
     grant_install = 1'b0;
     grant_inv = 1'b0;
-    if (inv_valid && inv_aged) grant_inv = 1'b1;
-    else if (install_valid && install_aged) grant_install = 1'b1;
-    else if (|demand) grant_lookup = demand_pick;
-    else if (inv_valid) grant_inv = 1'b1;
-    else if (install_valid) grant_install = 1'b1;
-    else grant_lookup = prefetch_pick;
+    aged_grant = 1'b0;
+    if (inv_valid && inv_aged && aged_turn) begin
+      grant_inv  = 1'b1;
+      aged_grant = 1'b1;
+    end else if (install_valid && install_aged && aged_turn) begin
+      grant_install = 1'b1;
+      aged_grant = 1'b1;
+    end else if ((|prefetch) && prefetch_aged && aged_turn) begin
+      grant_lookup = prefetch_pick;
+      aged_grant   = 1'b1;
+    end else if (|demand) begin
+      grant_lookup = demand_pick;
+    end else if (inv_valid) begin
+      grant_inv = 1'b1;
+    end else if (install_valid) begin
+      grant_install = 1'b1;
+    end else begin
+      grant_lookup = prefetch_pick;
+    end
     if (!rst_n) begin
       grant_lookup = '0;
       grant_install = 1'b0;
@@ -88,16 +110,22 @@ module kt_l2tlb_arb
     end
   end
 
-  // Ages count cycles spent waiting and saturate at the limit
+  // Ages count cycles spent waiting and saturate at the limit. The run counts aged grants
+  // made in a row while a demand lookup waited.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      prefetch_age <= '0;
       install_age <= '0;
       inv_age <= '0;
+      aged_run <= '0;
     end else begin
+      if (!prefetch_waiting || (|(grant_lookup & prefetch))) prefetch_age <= '0;
+      else if (!prefetch_aged) prefetch_age <= prefetch_age + 1'b1;
       if (!install_waiting || grant_install) install_age <= '0;
       else if (!install_aged) install_age <= install_age + 1'b1;
       if (!inv_waiting || grant_inv) inv_age <= '0;
       else if (!inv_aged) inv_age <= inv_age + 1'b1;
+      aged_run <= (aged_grant && (|demand)) ? aged_run + 1'b1 : '0;
     end
   end
 endmodule

@@ -15,9 +15,11 @@ package kt_l2tlb_pkg;
   localparam int INSTALL_QUEUE_DEPTH = 2;
   localparam int INSTALL_COUNT_WIDTH = $clog2(INSTALL_QUEUE_DEPTH + 1);
 
-  // Cycles an install or invalidation read may wait behind demand lookups
+  // Cycles an install, invalidation read or prefetch may wait behind demand lookups, and
+  // how many of them may go ahead of demand in a row once aged
   localparam int AGE_LIMIT = 4;
   localparam int AGE_WIDTH = $clog2(AGE_LIMIT + 1);
+  localparam int AGED_RUN = 2;
 
   // One 4 KiB entry in a way macro. Its valid, world, global and context tag sit in flops.
   localparam int SPARE_WIDTH = L2_RAM_WIDTH - 1 - VPN_TAG_WIDTH - PPN_WIDTH - $bits(

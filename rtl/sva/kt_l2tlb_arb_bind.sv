@@ -6,6 +6,7 @@ bind kt_l2tlb_arb kt_l2tlb_arb_sva arb_checks (
     .lookup_prefetch(lookup_prefetch),
     .install_valid(install_valid),
     .inv_valid(inv_valid),
+    .prefetch_waiting(prefetch_waiting),
     .grant_lookup(grant_lookup),
     .grant_install(grant_install),
     .grant_inv(grant_inv)
