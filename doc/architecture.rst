@@ -234,9 +234,12 @@ flops. A 16-entry context table maps a full context to its tag, which makes
 invalidation by world, VMID or ASID a flash clear. An entry belongs to the
 world of its tag's context, so a world flush is a flash clear of the world's
 tags. The global bit that an address invalidation needs comes with the SRAM
-word in the read stage. Walks carry the full context and look the tag up only
-when they install, so a walk that outlives its context's tag cannot install
-under a tag that now belongs to someone else.
+word in the read stage. A global page read through two ASIDs has a copy under
+each context's tag, so an ASID command also clears every context of its VMID
+that has held a global entry since its last flash clear. Walks carry the full
+context and look the tag up only when they install, so a walk that outlives
+its context's tag cannot install under a tag that now belongs to someone
+else.
 
 A flash clear reaches the valid bits at the end of the cycle after the one
 that decides it (an apply, or the allocation of a reused tag). This keeps the
@@ -247,7 +250,10 @@ context that the apply clears is of the command's world, and the apply marks
 a lookup of that world stale as it enters. Its answer goes to its requests and
 is installed nowhere, as for any lookup already in flight at an apply. After
 an allocation the match stage holds the install that took the tag, so no
-lookup reads a set with a reused tag before its flash clear lands.
+lookup reads a set with a reused tag before its flash clear lands. The match
+and read stages carry at most two tags, so only the two-entry table of the
+gate-level build can run out. There an install that finds no free tag waits,
+and no lookup enters until one of the two leaves.
 
 Area
 ~~~~
