@@ -166,6 +166,34 @@ one over the budget, and this case has not been measured. No lookup enters
 while the misses waiting for the walker and the lookups in the pipeline fill
 the four-entry miss queue.
 
+The arbiter grants one operation per cycle. Demand lookups of the four ports
+are served round-robin, and invalidation set reads, installs and prefetch
+lookups take the cycles without one, in that order. Each of these three has
+an age limit of four cycles (``AGE_LIMIT``), after which it goes ahead of the
+demand lookups. Without it a prefetch could wait for as long as the other
+ports kept the L2 busy, and a sync would wait with it, because the prefetch
+counts against the epoch of its start.
+
+The age limit also bounds what the aged grants can add to an L2 hit. After a
+grant a source must wait four more cycles to age again, and the arbiter makes
+at most two aged grants in a row while a demand lookup waits. A demand lookup
+that meets no other demand lookup therefore waits at most two cycles and is
+valid downstream by cycle 8. The proof ``kt_l2tlb_arb`` of ``make formal``
+gives these bounds on the wait in the arbiter:
+
+=====================================================  ==================
+Request                                                Wait, cycles
+=====================================================  ==================
+Demand lookup with no other demand lookup              at most 2
+Demand lookup with all four ports waiting              at most 9
+Install or invalidation set read                       at most 6
+Prefetch lookup                                        at most 31
+=====================================================  ==================
+
+For example, with demand lookups on three ports in every cycle, a prefetch of
+the fourth port enters after four cycles (``prefetch_age`` of ``make test
+TESTS=tb_l2tlb``).
+
 The superpage array has one comparator per entry, and the match-stage search
 and the invalidation clears take turns on it. Every command except the stream
 and sync commands can clear superpage entries. From its apply such a command
@@ -214,9 +242,12 @@ flops. A 16-entry context table maps a full context to its tag, which makes
 invalidation by world, VMID or ASID a flash clear. An entry belongs to the
 world of its tag's context, so a world flush is a flash clear of the world's
 tags. The global bit that an address invalidation needs comes with the SRAM
-word in the read stage. Walks carry the full context and look the tag up only
-when they install, so a walk that outlives its context's tag cannot install
-under a tag that now belongs to someone else.
+word in the read stage. A global page read through two ASIDs has a copy under
+each context's tag, so an ASID command also clears every context of its VMID
+that has held a global entry since its last flash clear. Walks carry the full
+context and look the tag up only when they install, so a walk that outlives
+its context's tag cannot install under a tag that now belongs to someone
+else.
 
 A flash clear reaches the valid bits at the end of the cycle after the one
 that decides it (an apply, or the allocation of a reused tag). This keeps the
@@ -227,7 +258,10 @@ context that the apply clears is of the command's world, and the apply marks
 a lookup of that world stale as it enters. Its answer goes to its requests and
 is installed nowhere, as for any lookup already in flight at an apply. After
 an allocation the match stage holds the install that took the tag, so no
-lookup reads a set with a reused tag before its flash clear lands.
+lookup reads a set with a reused tag before its flash clear lands. The match
+and read stages carry at most two tags, so only the two-entry table of the
+gate-level build can run out. There an install that finds no free tag waits,
+and no lookup enters until one of the two leaves.
 
 Area
 ~~~~
