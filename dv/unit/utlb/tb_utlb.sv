@@ -96,6 +96,7 @@ module tb_utlb;
   int l2_latency_max;
   int l2_prefetch_latency;
   int l2_stale_rate;
+  int l2_outstanding_limit;
   int ctx_ready_rate;
   int ctx_latency;
   bit [VPN_WIDTH-1:0] slow_vpn[$];
@@ -117,6 +118,7 @@ module tb_utlb;
     l2_latency_max = 3;
     l2_prefetch_latency = 0;
     l2_stale_rate = 0;
+    l2_outstanding_limit = 0;
     ctx_ready_rate = 100;
     ctx_latency = 4;
     slow_vpn.delete();
@@ -925,7 +927,6 @@ module tb_utlb;
       l2.req_ready  = 1'b0;
       l2.fill_valid = 1'b0;
     end else begin
-      l2.req_ready  = chance(l2_ready_rate);
       l2.fill_valid = 1'b0;
       if (fill_at.exists(int'(cycle))) begin
         l2.fill = fill_at[int'(cycle)];
@@ -933,6 +934,9 @@ module tb_utlb;
         fill_at.delete(int'(cycle));
         l2_outstanding--;
       end
+      // A limit stands for walks shared with other ports
+      l2.req_ready = chance(l2_ready_rate) &&
+          (l2_outstanding_limit == 0 || l2_outstanding < l2_outstanding_limit);
     end
   end
 
@@ -2351,6 +2355,207 @@ module tb_utlb;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // Open-ended stream traffic
+  // ---------------------------------------------------------------------------------------
+
+  // Four streams, both worlds, two of them nested. Each stream reads 1 to 3 pages after its
+  // last read and writes to one of the 8 pages after it, wrapping within STREAM_PAGES pages.
+  localparam int STREAMS = 4;
+  localparam int STREAM_PAGES = 400;
+  localparam int STREAM_OPEN = 4;
+  localparam bit [VPN_WIDTH-1:0] STREAM_BASE = 29'h20000;
+  localparam int STREAM_L2_LATENCY_MAX = 160;
+  localparam int STREAM_L2_WALKS = 2;
+
+  bit [SID_WIDTH-1:0] stream_sid[STREAMS];
+  bit stream_world[STREAMS];
+
+  task automatic stream_setup(bit prefetch);
+    for (int s = 0; s < STREAMS; s++) begin
+      ctx_t c;
+      bit   nested;
+      stream_sid[s] = SID_WIDTH'(10 + s / 2);
+      stream_world[s] = s[0];
+      nested = s == 1 || s == 2;
+      desc_table[s[0]][stream_sid[s]] =
+          make_set(1'b1, nested, VMID_WIDTH'(20 + s), ASID_WIDTH'(30 + s), prefetch, 3'(1 + s % 3));
+      ctx_preload(stream_sid[s], s[0]);
+      c = model_ctx(desc_table[s[0]][stream_sid[s]], s[0]);
+      // Prefetches run a few pages past the wrap
+      for (int p = 0; p < STREAM_PAGES + 8; p++) begin
+        map_page(c, STREAM_BASE + VPN_WIDTH'(p), PAGE_4K, PPN_WIDTH'(28'h50000 + 1024 * s + p),
+                 perm_all);
+      end
+    end
+    world_prefetch[0] = prefetch;
+    world_prefetch[1] = prefetch;
+    update_cfg();
+    l2_latency_min = 40;
+    l2_latency_max = STREAM_L2_LATENCY_MAX;
+    l2_outstanding_limit = STREAM_L2_WALKS;
+  endtask
+
+  function automatic void drop_done(ref txn_c open[$]);
+    for (int i = open.size() - 1; i >= 0; i--) if (open[i].done) open.delete(i);
+  endfunction
+
+  task automatic stream_traffic(int cycles);
+    int last_page[STREAMS];
+    txn_c open_reads[$];
+    txn_c open_writes[$];
+    foreach (last_page[s]) last_page[s] = $urandom_range(STREAM_PAGES - 1);
+    repeat (cycles) begin
+      int   s;
+      txn_c t;
+      @(posedge clk);
+      drop_done(open_reads);
+      drop_done(open_writes);
+      if (open_reads.size() < STREAM_OPEN && chance(60)) begin
+        s = $urandom_range(STREAMS - 1);
+        last_page[s] = (last_page[s] + $urandom_range(3, 1)) % STREAM_PAGES;
+        t = new_txn(
+            1'b0,
+            4'($urandom_range(
+                15
+            )),
+            page_addr(
+                STREAM_BASE + last_page[s], 64 * $urandom_range(63)
+            ),
+            stream_sid[s],
+            stream_world[s]
+        );
+        send(t);
+        open_reads.push_back(t);
+      end
+      if (open_writes.size() < STREAM_OPEN && chance(30)) begin
+        s = $urandom_range(STREAMS - 1);
+        t = new_txn(
+            1'b1,
+            4'($urandom_range(
+                15
+            )),
+            page_addr(
+                STREAM_BASE + (last_page[s] + $urandom_range(
+                    8, 1
+                )) % STREAM_PAGES,
+                64 * $urandom_range(
+                    63)
+            ),
+            stream_sid[s],
+            stream_world[s],
+            8'($urandom_range(
+                1))
+        );
+        send(t);
+        open_writes.push_back(t);
+      end
+    end
+  endtask
+
+  // Read misses keep refilling the low pending slots while the L2 takes a new request only
+  // as an old one is answered. Every request must still reach the L2 and go downstream while
+  // the traffic goes on. An unsent slot is passed over at most once by every other slot, and
+  // each of those waits at most one L2 answer, so a request is downstream within two such
+  // rounds even when it waits behind an older write of its ID.
+  task automatic test_l2_request_order();
+    localparam int TRAFFIC_CYCLES = 20000;
+    localparam int WAIT_LIMIT = 2 * (PEND_TAGS + 1) * STREAM_L2_LATENCY_MAX;
+    int stop;
+    int longest[2];
+    int after_stop;
+    int l2_writes;
+    stream_setup(1'b0);
+    stream_traffic(TRAFFIC_CYCLES);
+    stop = cycle;
+    wait_done();
+
+    longest = '{0, 0};
+    after_stop = 0;
+    foreach (all_txns[i]) begin
+      txn_c t;
+      int   waited;
+      t = all_txns[i];
+      if (t.accept_cycle < 0 || t.down_cycle < 0) continue;
+      waited = t.down_cycle - t.accept_cycle;
+      if (waited > longest[t.write]) longest[t.write] = waited;
+      if (t.down_cycle > stop && t.accept_cycle < stop - WAIT_LIMIT) after_stop++;
+    end
+    l2_writes = 0;
+    foreach (l2_log[i]) if (l2_log[i].access.write) l2_writes++;
+    $display("  L2 request order: longest wait read %0d, write %0d cycles (limit %0d), %0d of %0d",
+             longest[0], longest[1], WAIT_LIMIT, l2_writes, count_l2());
+    $display("  L2 requests for writes, %0d requests downstream only after the traffic stopped",
+             after_stop);
+    if (longest[0] > WAIT_LIMIT || longest[1] > WAIT_LIMIT) begin
+      fail($sformatf(
+           "a miss waited %0d cycles to go downstream, limit %0d",
+           longest[longest[1]>longest[0]],
+           WAIT_LIMIT
+           ));
+    end
+    if (after_stop != 0) begin
+      fail($sformatf("%0d requests went downstream only after the traffic stopped", after_stop));
+    end
+  endtask
+
+  // Prefetching streams under the same steady misses, with the epoch switched now and then as
+  // a drain would. Once the last request of the left epoch is answered, its prefetches must
+  // still reach the L2 and be answered while the traffic goes on.
+  task automatic test_prefetch_drain();
+    localparam int TRAFFIC_CYCLES = 30000;
+    localparam int DRAIN_LIMIT = PEND_TAGS * (kt_utlb_pkg::PREFETCH_WAIT_LIMIT + 1) *
+        STREAM_L2_LATENCY_MAX;
+    int stop;
+    int drains;
+    int longest;
+    bit traffic_done;
+    stream_setup(1'b1);
+    stop = cycle + TRAFFIC_CYCLES;
+    drains = 0;
+    longest = 0;
+    traffic_done = 1'b0;
+    fork
+      begin
+        stream_traffic(TRAFFIC_CYCLES);
+        traffic_done = 1'b1;
+      end
+      while (!traffic_done && !test_failed) begin
+        bit left;
+        int last_done;
+        txn_c older[$];
+        wait_cycles($urandom_range(1000, 300));
+        if (int'(cycle) > stop - DRAIN_LIMIT) break;
+        @(negedge clk);
+        left = inv.epoch;
+        inv.epoch = !left;
+        foreach (all_txns[i])
+        if (all_txns[i].accept_cycle >= 0 && !all_txns[i].done) older.push_back(all_txns[i]);
+        last_done = cycle;
+        while (inv.pending[left]) begin
+          @(posedge clk);
+          drop_done(older);
+          if (older.size() > 0) last_done = cycle;
+          else if (int'(cycle) - last_done > DRAIN_LIMIT) break;
+        end
+        if (inv.pending[left]) begin
+          fail($sformatf(
+               "epoch %0d still pending %0d cycles after its last request", left, DRAIN_LIMIT));
+        end else begin
+          drains++;
+          if (int'(cycle) - last_done > longest) longest = int'(cycle) - last_done;
+        end
+      end
+    join
+    wait_done();
+    // The last prefetches may still wait for the L2
+    for (int i = 0; i < DRAIN_LIMIT && !idle; i++) @(posedge clk);
+    $display("  prefetch drain: %0d drains, longest wait after the last request %0d (limit %0d)",
+             drains, longest, DRAIN_LIMIT);
+    if (count_l2(1'b1) == 0) fail("no prefetch reached the L2");
+    if (drains < 5) fail($sformatf("only %0d drains ended under traffic", drains));
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // Runner
   // ---------------------------------------------------------------------------------------
 
@@ -2438,6 +2643,8 @@ module tb_utlb;
           "w_lag_hits": test_w_lag_hits();
           "desc_other_stream": test_desc_other_stream();
           "search_port": test_search_port();
+          "l2_request_order": test_l2_request_order();
+          "prefetch_drain": test_prefetch_drain();
           default: fail("unknown test");
         endcase
         end_checks();
@@ -2498,7 +2705,9 @@ module tb_utlb;
         "random_mix",
         "w_lag_hits",
         "desc_other_stream",
-        "search_port"
+        "search_port",
+        "l2_request_order",
+        "prefetch_drain"
     };
     if (!$value$plusargs("TEST=%s", only_test)) only_test = "";
     drive_idle_client();
