@@ -70,6 +70,7 @@ bind kt_utlb kt_utlb_sva u_utlb_sva (
     .slot_valid(u_pages.slot_valid),
     .slot_requested(u_pages.slot_requested),
     .slot_stale(u_pages.slot_stale),
+    .slot_prefetch(u_pages.slot_prefetch),
     .ar_queue_issue(u_read.queue_issue_take),
     .ar_issue_select(u_read.u_queue.issue_select),
     .ar_blocked(u_read.u_queue.blocked),

@@ -84,6 +84,7 @@ module kt_utlb_sva
     input logic [PEND_TAGS-1:0] slot_valid,
     input logic [PEND_TAGS-1:0] slot_requested,
     input logic [PEND_TAGS-1:0] slot_stale,
+    input logic [PEND_TAGS-1:0] slot_prefetch,
 
     // Issue decisions of both directions
     input logic ar_queue_issue,
@@ -250,6 +251,41 @@ module kt_utlb_sva
   a_request_stale :
   assert property (l2_req_valid |-> l2_req.stale == slot_stale[l2_req.tag])
   else failed("a_request_stale");
+
+  // Unsent slots reach the L2 request register within a bounded number of loads. A demand
+  // slot is passed over once by each other demand slot and by the prefetches that fall due
+  // meanwhile. A prefetch waits through at most PREFETCH_WAIT_LIMIT demand loads for each
+  // other prefetch slot served ahead of it.
+  localparam int PREFETCH_LOAD_LIMIT = PEND_TAGS * (PREFETCH_WAIT_LIMIT + 1);
+  localparam int DEMAND_LOAD_LIMIT =
+      ((PEND_TAGS + 1) * (PREFETCH_WAIT_LIMIT + 1)) / PREFETCH_WAIT_LIMIT;
+  localparam int LOAD_COUNT_WIDTH = $clog2(PREFETCH_LOAD_LIMIT + 1);
+
+  logic request_load;
+  logic [PEND_TAGS-1:0] unsent;
+  logic [PEND_TAGS-1:0] slot_prefetch_q;
+  logic [PEND_TAGS-1:0][LOAD_COUNT_WIDTH-1:0] loads_waited;
+
+  assign request_load = !l2_req_valid || l2_req_ready;
+  assign unsent = slot_valid & ~slot_requested;
+
+  always_ff @(posedge clk) begin
+    slot_prefetch_q <= slot_prefetch;
+    for (int s = 0; s < PEND_TAGS; s++) begin
+      if (!rst_n || !unsent[s] || slot_prefetch[s] != slot_prefetch_q[s]) begin
+        loads_waited[s] <= '0;
+      end else if (request_load && loads_waited[s] != '1) begin
+        loads_waited[s] <= loads_waited[s] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < PEND_TAGS; s++) begin : g_slot_wait
+    a_unsent_wait :
+    assert property (unsent[s] && request_load |-> int'(loads_waited[s]) <
+        (slot_prefetch[s] ? PREFETCH_LOAD_LIMIT : DEMAND_LOAD_LIMIT))
+    else failed("a_unsent_wait");
+  end
 
   // Queues take a request only with room
   a_ar_push_room :

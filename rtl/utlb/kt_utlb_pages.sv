@@ -147,6 +147,13 @@ module kt_utlb_pages
   logic [PEND_TAGS-1:0] unsent_demand;
   logic [PEND_TAGS-1:0] unsent_prefetch;
   logic [PEND_TAGS-1:0] load_slot_onehot;
+  logic [PEND_TAGS-1:0] demand_pick;
+  logic [PEND_TAGS-1:0] prefetch_pick;
+  logic [PEND_TAG_WIDTH-1:0] demand_last;
+  logic [PEND_TAG_WIDTH-1:0] prefetch_last;
+  logic [PREFETCH_WAIT_WIDTH-1:0] prefetch_wait;
+  logic prefetch_due;
+  logic load_prefetch;
   logic load_ar;
   logic load_aw;
 
@@ -162,6 +169,14 @@ module kt_utlb_pages
     for (int i = PEND_TAGS - 1; i >= 0; i--) begin
       if (vector[i] && last_set == '0) last_set[i] = 1'b1;
     end
+  endfunction
+
+  // Round-robin pick: the first set bit above the last grant, else the first set bit
+  function automatic logic [PEND_TAGS-1:0] next_set(logic [PEND_TAGS-1:0] vector,
+                                                    logic [PEND_TAG_WIDTH-1:0] last);
+    logic [PEND_TAGS-1:0] above;
+    for (int i = 0; i < PEND_TAGS; i++) above[i] = vector[i] && PEND_TAG_WIDTH'(i) > last;
+    next_set = (above != '0) ? first_set(above) : first_set(vector);
   endfunction
 
   function automatic logic [PEND_TAG_WIDTH-1:0] encode(logic [PEND_TAGS-1:0] onehot);
@@ -413,26 +428,44 @@ module kt_utlb_pages
     end
   end
 
-  // L2 request register: queued demand slots, then this cycle's misses, then prefetches
+  // L2 request register: queued demand slots, then this cycle's misses, then prefetches.
+  // Slots are picked round-robin, because a fixed order lets new misses in low slots
+  // starve a write in a high one. A prefetch that has waited through PREFETCH_WAIT_LIMIT
+  // demand loads goes first once, so that its epoch can drain under steady misses.
   assign req_load = !req_valid_q || l2_req_ready;
   assign unsent_demand = slot_valid & ~slot_requested & ~slot_prefetch;
   assign unsent_prefetch = slot_valid & ~slot_requested & slot_prefetch;
+  assign demand_pick = next_set(unsent_demand, demand_last);
+  assign prefetch_pick = next_set(unsent_prefetch, prefetch_last);
+  assign prefetch_due = prefetch_wait == PREFETCH_WAIT_WIDTH'(PREFETCH_WAIT_LIMIT);
+  assign load_prefetch = req_load && unsent_prefetch != '0 &&
+      (prefetch_due || (unsent_demand == '0 && !ar_alloc && !aw_alloc));
 
   always_comb begin
     load_slot_onehot = '0;
     load_ar = 1'b0;
     load_aw = 1'b0;
-    if (req_load) begin
-      if (unsent_demand != '0) load_slot_onehot = first_set(unsent_demand);
+    if (load_prefetch) load_slot_onehot = prefetch_pick;
+    else if (req_load) begin
+      if (unsent_demand != '0) load_slot_onehot = demand_pick;
       else if (ar_alloc) load_ar = 1'b1;
       else if (aw_alloc) load_aw = 1'b1;
-      else if (unsent_prefetch != '0) load_slot_onehot = first_set(unsent_prefetch);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) req_valid_q <= 1'b0;
-    else if (req_load) req_valid_q <= load_slot_onehot != '0 || load_ar || load_aw;
+    if (!rst_n) begin
+      req_valid_q   <= 1'b0;
+      demand_last   <= '0;
+      prefetch_last <= '0;
+      prefetch_wait <= '0;
+    end else if (req_load) begin
+      req_valid_q <= load_slot_onehot != '0 || load_ar || load_aw;
+      if (load_prefetch) prefetch_last <= encode(load_slot_onehot);
+      else if (unsent_demand != '0) demand_last <= encode(load_slot_onehot);
+      if (load_prefetch || unsent_prefetch == '0) prefetch_wait <= '0;
+      else prefetch_wait <= prefetch_wait + 1'b1;
+    end
   end
 
   // The request takes the stale mark of its slot, and an invalidation that is applied while

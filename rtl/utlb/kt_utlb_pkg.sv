@@ -12,6 +12,11 @@ package kt_utlb_pkg;
   localparam int DESC_ASKS = 4;
   localparam int ERROR_WAIT_LIMIT = 16;
 
+  // Demand loads of the L2 request register that an unsent prefetch waits through before
+  // it goes first
+  localparam int PREFETCH_WAIT_LIMIT = 8;
+  localparam int PREFETCH_WAIT_WIDTH = $clog2(PREFETCH_WAIT_LIMIT + 1);
+
   // A write takes a W order entry when it goes downstream and frees it with its last beat.
   // After a miss W can trail AW by a whole pending queue, and at the full W rate that gap
   // stays until the client pauses, so the order queue holds twice the pending queue to keep
