@@ -1601,6 +1601,152 @@ module tb_ptw;
     end_test();
   endtask
 
+  // Descriptor fetches keep every fetch slot busy while the table port takes an address only
+  // now and then, so a slot that answers is refilled and waiting again within a few reads.
+  // Each fetch must still be read within a bounded number of table reads: the fetches ahead
+  // of it in the queue, in the slots and in the AR register, each read once.
+  task automatic test_fetch_order();
+    localparam int CYCLES = 20000;
+    localparam int READ_LIMIT = 3 * kt_ptw_pkg::DESC_FETCHES;
+    int pushed_reads[256];
+    longint pushed_cycle[256];
+    int next;
+    int open;
+    int answered;
+    int most_reads;
+    longint longest;
+    longint stop;
+    begin_test("fetch_order");
+    stop = cycle + CYCLES;
+    latency_min = 10;
+    latency_max = 10;
+    ar_ready_percent = 3;
+    next = 0;
+    open = 0;
+    answered = 0;
+    most_reads = 0;
+    longest = 0;
+    while (cycle < stop || open > 0) begin
+      if (desc_queue.size() == 0 && open < 2 * kt_ptw_pkg::DESC_FETCHES && cycle < stop) begin
+        bit [7:0] sid;
+        sid = 8'(next);
+        desc_queue.push_back('{world: next[0], sid: sid, tag: DESC_TAG_WIDTH'(next),
+                             addr: {data_pa(0), 12'h0} + 40'(32 * (next % 64))});
+        pushed_reads[sid] = reads;
+        pushed_cycle[sid] = cycle;
+        next++;
+        open++;
+      end
+      @(posedge clk);
+      while (desc_answers.size() > 0) begin
+        desc_rsp_t answer;
+        answer = desc_answers.pop_front();
+        if (answer.tag != DESC_TAG_WIDTH'(answer.sid) || answer.world != answer.sid[0]) begin
+          error($sformatf(
+                "fetch of stream %0d answered with tag %0d world %0d",
+                answer.sid,
+                answer.tag,
+                answer.world
+                ));
+        end
+        if (reads - pushed_reads[answer.sid] > most_reads) begin
+          most_reads = reads - pushed_reads[answer.sid];
+        end
+        if (cycle - pushed_cycle[answer.sid] > longest) longest = cycle - pushed_cycle[answer.sid];
+        answered++;
+        open--;
+      end
+    end
+    wait_idle();
+    $display("fetch_order: %0d fetches, at most %0d table reads (limit %0d) and %0d cycles",
+             answered, most_reads, READ_LIMIT, longest);
+    if (answered < 100) error($sformatf("only %0d fetches answered", answered));
+    if (most_reads > READ_LIMIT) begin
+      error($sformatf("a fetch waited through %0d table reads, limit %0d", most_reads, READ_LIMIT));
+    end
+    end_test();
+  endtask
+
+  // Stage-1 walks of two table reads keep every walk slot busy while the L2 takes an answer
+  // only now and then, so finished walks pile up. Each walk must still be answered within a
+  // bounded number of answers after it is queued: one to free a slot for it, the few given
+  // while it walks, and one for every other slot.
+  task automatic test_answer_order();
+    localparam int CYCLES = 20000;
+    localparam int ANSWER_LIMIT = 3 * WALK_SLOTS;
+    localparam int OPEN = NUM_PORTS * PEND_TAGS;
+    tctx_t c[4];
+    walk_req_t sent[NUM_PORTS][PEND_TAGS];
+    tctx_t ctx_of[NUM_PORTS][PEND_TAGS];
+    bit busy[NUM_PORTS][PEND_TAGS];
+    int queued_at[NUM_PORTS][PEND_TAGS];
+    int next;
+    int open;
+    int answered;
+    int most_answers;
+    longint stop;
+    begin_test("answer_order");
+    latency_min = 10;
+    latency_max = 10;
+    ar_ready_percent = 100;
+    rsp_ready_percent = 3;
+    for (int i = 0; i < 4; i++) c[i] = fresh_ctx(1'(i % 2), 1'b1, 1'b0);
+    busy = '{default: 0};
+    next = 0;
+    open = 0;
+    answered = 0;
+    most_answers = 0;
+    stop = cycle + CYCLES;
+    while (cycle < stop || open > 0) begin
+      if (walk_queue.size() == 0 && open < OPEN && cycle < stop) begin
+        int port;
+        int tag;
+        port = next % NUM_PORTS;
+        tag  = (next / NUM_PORTS) % PEND_TAGS;
+        if (busy[port][tag]) error("walk order test reused a busy tag");
+        ctx_of[port][tag] = c[next%4];
+        sent[port][tag]   = make_req(c[next%4], port, tag, random_va(90 + next % 8));
+        void'(map_page(c[next%4], sent[port][tag].req.addr, 0, 0));
+        busy[port][tag] = 1'b1;
+        queued_at[port][tag] = answered;
+        walk_queue.push_back(sent[port][tag]);
+        next++;
+        open++;
+      end
+      @(posedge clk);
+      while (answers.size() > 0) begin
+        walk_rsp_t rsp;
+        rsp = answers[0].rsp;
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          int tag;
+          if (!rsp.port_mask[port]) continue;
+          tag = int'(rsp.tags[port]);
+          if (!busy[port][tag]) begin
+            error($sformatf("answer for idle port %0d tag %0d", port, tag));
+            continue;
+          end
+          check_answer($sformatf("port %0d tag %0d", port, tag), sent[port][tag], rsp, model_of(
+                       ctx_of[port][tag], sent[port][tag]));
+          if (answered - queued_at[port][tag] > most_answers) begin
+            most_answers = answered - queued_at[port][tag];
+          end
+          busy[port][tag] = 1'b0;
+          open--;
+        end
+        answered++;
+        void'(answers.pop_front());
+      end
+    end
+    wait_idle();
+    $display("answer_order: %0d walks, at most %0d answers from queueing to answer (limit %0d)",
+             answered, most_answers, ANSWER_LIMIT);
+    if (answered < 100) error($sformatf("only %0d walks answered", answered));
+    if (most_answers > ANSWER_LIMIT) begin
+      error($sformatf("a walk waited through %0d answers, limit %0d", most_answers, ANSWER_LIMIT));
+    end
+    end_test();
+  endtask
+
   int seed;
 
   initial begin
@@ -1623,6 +1769,8 @@ module tb_ptw;
     test_spec_fault_silent();
     test_desc();
     test_desc_overlap();
+    test_fetch_order();
+    test_answer_order();
     test_inv_stale();
     test_apply_at_accept();
     test_port_stale();
