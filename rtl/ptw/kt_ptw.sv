@@ -179,11 +179,15 @@ module kt_ptw
   assign desc_start = desc.req_valid && desc.req_ready;
 
   // Read issue. Walk reads and descriptor fetches share the AR register and
-  // take turns when both wait.
+  // take turns when both wait. Both pick round-robin, because under a slow
+  // table port a fixed order lets the low fetch slots refill and go first for
+  // good. The fetch pick reuses the walk-slot arbiter with the upper requests
+  // tied low.
   logic [WALK_SLOTS-1:0] issue_request;
   logic [WALK_SLOT_WIDTH-1:0] issue_slot;
   logic [WALK_SLOT_WIDTH-1:0] last_issue;
   logic [DESC_FETCH_WIDTH-1:0] fetch_pick;
+  logic [DESC_FETCH_WIDTH-1:0] last_fetch;
   logic ar_free;
   logic issue;
   logic issue_fetch;
@@ -198,13 +202,12 @@ module kt_ptw
     for (int slot = 0; slot < WALK_SLOTS; slot++) begin
       issue_request[slot] = slot_valid[slot] && slot_phase[slot] == PHASE_ISSUE;
     end
-    fetch_pick = '0;
-    for (int index = DESC_FETCHES - 1; index >= 0; index--) begin
-      if (fetch_waiting[index]) fetch_pick = DESC_FETCH_WIDTH'(unsigned'(index));
-    end
   end
 
   assign issue_slot = round_robin(issue_request, last_issue);
+  assign fetch_pick = DESC_FETCH_WIDTH'(round_robin(
+      WALK_SLOTS'(fetch_waiting), WALK_SLOT_WIDTH'(last_fetch)
+  ));
   assign ar_free = !ar_valid || table_port.ar_ready;
   assign issue_fetch = ar_free && |fetch_waiting && (fetch_turn || !(|issue_request));
   assign issue = ar_free && |issue_request && !issue_fetch;
@@ -213,11 +216,13 @@ module kt_ptw
     if (!rst_n) begin
       ar_valid   <= 1'b0;
       last_issue <= '0;
+      last_fetch <= '0;
       fetch_turn <= 1'b0;
     end else begin
       if (issue || issue_fetch) ar_valid <= 1'b1;
       else if (table_port.ar_ready) ar_valid <= 1'b0;
       if (issue) last_issue <= issue_slot;
+      if (issue_fetch) last_fetch <= fetch_pick;
       if (issue || issue_fetch) fetch_turn <= issue;
     end
   end
@@ -337,6 +342,7 @@ module kt_ptw
   logic [WALK_SLOTS-1:0] answer_request;
   logic [WALK_SLOT_WIDTH-1:0] answer_slot;
   logic [WALK_SLOT_WIDTH-1:0] held_slot;
+  logic [WALK_SLOT_WIDTH-1:0] last_answer;
   logic answer_held;
   logic answer;
   ctx_t answer_ctx;
@@ -349,13 +355,21 @@ module kt_ptw
     end
   end
 
-  assign answer_slot = answer_held ? held_slot : lowest_set(answer_request);
+  // Finished walks answer round-robin. While the L2 takes answers slowly, low
+  // slots can finish again before every answer, and a fixed order would hold a
+  // high slot for as long as that lasts.
+  assign answer_slot = answer_held ? held_slot : round_robin(answer_request, last_answer);
   assign walk.rsp_valid = rst_n && (answer_held || |answer_request);
   assign answer = walk.rsp_valid && walk.rsp_ready;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) answer_held <= 1'b0;
-    else answer_held <= walk.rsp_valid && !walk.rsp_ready;
+    if (!rst_n) begin
+      answer_held <= 1'b0;
+      last_answer <= '0;
+    end else begin
+      answer_held <= walk.rsp_valid && !walk.rsp_ready;
+      if (answer) last_answer <= answer_slot;
+    end
   end
 
   always_ff @(posedge clk) begin
