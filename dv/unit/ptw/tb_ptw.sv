@@ -1608,8 +1608,12 @@ module tb_ptw;
   task automatic test_fetch_order();
     localparam int CYCLES = 20000;
     localparam int READ_LIMIT = 3 * kt_ptw_pkg::DESC_FETCHES;
-    int pushed_reads[256];
-    longint pushed_cycle[256];
+    localparam int TAGS = 2 ** DESC_TAG_WIDTH;
+    localparam int OPEN = TAGS < 2 * kt_ptw_pkg::DESC_FETCHES ? TAGS : 2 * kt_ptw_pkg::DESC_FETCHES;
+    bit tag_busy[TAGS];
+    bit [7:0] tag_sid[TAGS];
+    int pushed_reads[TAGS];
+    longint pushed_cycle[TAGS];
     int next;
     int open;
     int answered;
@@ -1621,27 +1625,33 @@ module tb_ptw;
     latency_min = 10;
     latency_max = 10;
     ar_ready_percent = 3;
+    tag_busy = '{default: 0};
     next = 0;
     open = 0;
     answered = 0;
     most_reads = 0;
     longest = 0;
     while (cycle < stop || open > 0) begin
-      if (desc_queue.size() == 0 && open < 2 * kt_ptw_pkg::DESC_FETCHES && cycle < stop) begin
-        bit [7:0] sid;
-        sid = 8'(next);
-        desc_queue.push_back('{world: next[0], sid: sid, tag: DESC_TAG_WIDTH'(next),
+      if (desc_queue.size() == 0 && open < OPEN && cycle < stop) begin
+        int tag;
+        tag = 0;
+        while (tag_busy[tag]) tag++;
+        tag_busy[tag] = 1'b1;
+        tag_sid[tag]  = 8'(next);
+        desc_queue.push_back('{world: next[0], sid: 8'(next), tag: DESC_TAG_WIDTH'(tag),
                              addr: {data_pa(0), 12'h0} + 40'(32 * (next % 64))});
-        pushed_reads[sid] = reads;
-        pushed_cycle[sid] = cycle;
+        pushed_reads[tag] = reads;
+        pushed_cycle[tag] = cycle;
         next++;
         open++;
       end
       @(posedge clk);
       while (desc_answers.size() > 0) begin
         desc_rsp_t answer;
+        int tag;
         answer = desc_answers.pop_front();
-        if (answer.tag != DESC_TAG_WIDTH'(answer.sid) || answer.world != answer.sid[0]) begin
+        tag = int'(answer.tag);
+        if (!tag_busy[tag] || answer.sid != tag_sid[tag] || answer.world != answer.sid[0]) begin
           error($sformatf(
                 "fetch of stream %0d answered with tag %0d world %0d",
                 answer.sid,
@@ -1649,10 +1659,9 @@ module tb_ptw;
                 answer.world
                 ));
         end
-        if (reads - pushed_reads[answer.sid] > most_reads) begin
-          most_reads = reads - pushed_reads[answer.sid];
-        end
-        if (cycle - pushed_cycle[answer.sid] > longest) longest = cycle - pushed_cycle[answer.sid];
+        tag_busy[tag] = 1'b0;
+        if (reads - pushed_reads[tag] > most_reads) most_reads = reads - pushed_reads[tag];
+        if (cycle - pushed_cycle[tag] > longest) longest = cycle - pushed_cycle[tag];
         answered++;
         open--;
       end
@@ -1701,11 +1710,13 @@ module tb_ptw;
       if (walk_queue.size() == 0 && open < OPEN && cycle < stop) begin
         int port;
         int tag;
-        port = next % NUM_PORTS;
-        tag  = (next / NUM_PORTS) % PEND_TAGS;
-        if (busy[port][tag]) error("walk order test reused a busy tag");
+        int free;
+        free = 0;
+        while (busy[free%NUM_PORTS][free/NUM_PORTS]) free++;
+        port = free % NUM_PORTS;
+        tag = free / NUM_PORTS;
         ctx_of[port][tag] = c[next%4];
-        sent[port][tag]   = make_req(c[next%4], port, tag, random_va(90 + next % 8));
+        sent[port][tag] = make_req(c[next%4], port, tag, random_va(90 + next % 8));
         void'(map_page(c[next%4], sent[port][tag].req.addr, 0, 0));
         busy[port][tag] = 1'b1;
         queued_at[port][tag] = answered;
