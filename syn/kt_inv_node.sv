@@ -32,10 +32,13 @@ module kt_inv_node
       .idle(idle)
   );
 
+  // The Q-Channel mask of ring_in comes from kt_power, outside this
+  // partition, so the partition is laid out with its ports open
   kt_inv_ring u_ring (
       .clk(clk),
       .rst_n(rst_n),
       .node_id(node_id),
+      .ring_in_open(1'b1),
       .ring_in_req(ring_in_req),
       .ring_in_ack(ring_in_ack),
       .ring_in_data(ring_in_data),

@@ -59,14 +59,21 @@ module kt_power_formal
       .gated_clk(gated_clk)
   );
 
-  // Quiescence as the specification lists it
+  // Quiescence as the specification lists it. The ring levels count as
+  // sampled two edges before the answering edge.
   logic arriving;
   logic busy;
   logic quiet;
+  logic [1:0] ring_seen = '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ring_seen <= '0;
+    else ring_seen <= {ring_seen[0], ring_in_req || ring_out_ack};
+  end
 
   assign arriving = |client_request || apb_psel || ring_in_req || ring_out_ack;
   assign busy = !(&gated_idle && ctx_idle && inv_idle);
-  assign quiet = accept_enable && !busy && !arriving;
+  assign quiet = accept_enable && !busy && !(|client_request || apb_psel || ring_seen[1]);
 
   // Interface state of the previous cycle
   logic started = 1'b0;

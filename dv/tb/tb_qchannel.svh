@@ -104,7 +104,7 @@ always @(posedge clk) begin
   wake_inputs = (|qch_requesting) || apb_psel || ring_raw;
   work_held = qch_open_transactions() != 0 || qch_table_open != 0 || ring_out_req ||
       ring_in_ack || table_bus.awvalid || table_bus.wvalid;
-  idle_now = !wake_inputs && !work_held && kt_ref_pkg::qch_accept_enable;
+  idle_now = !(|qch_requesting) && !apb_psel && !work_held && kt_ref_pkg::qch_accept_enable;
 
   if (!rst_n || !rst_n_last) begin
     qch_reqn_last = 1'b1;
@@ -159,8 +159,9 @@ always @(posedge clk) begin
       if (deny_changed && !qdeny && !qreqn) qch_fail("QDENY fell with QREQn low");
       qch_answer_due = -1;
 
-      // The conditions of an accept hold in the cycle that ends with the answering edge, and the
-      // raw ring levels two cycles before it are the synchronized ones
+      // The conditions of an accept hold in the cycle that ends with the answering edge. The ring
+      // levels count as sampled two edges earlier, and a req that rises after that sample waits
+      // at the closed port. We look one more cycle back to stay clear of the neighbours' edges.
       if (accept_changed && !qacceptn) begin
         qch_accepts++;
         if (!qch_idle_last) begin

@@ -5,6 +5,7 @@ module kt_inv_ring_rx
     input logic clk,
     input logic rst_n,
     input logic settled,
+    input logic open,
     input logic ring_in_req,
     output logic ring_in_ack,
     input logic [RING_DATA_WIDTH-1:0] ring_in_data,
@@ -14,6 +15,7 @@ module kt_inv_ring_rx
     output logic at_rest
 );
   logic req_sync;
+  logic req_open;
   logic ack_q;
   logic last_phase_q;
   logic [RING_DATA_WIDTH-1:0] data_q;
@@ -25,21 +27,25 @@ module kt_inv_ring_rx
       .q    (req_sync)
   );
 
-  // The sender holds the data from before req rises until it sees ack, so a
-  // free-running copy is valid whenever the synchronized req is high
+  // The link rule has the data settled at our pins by the time req rises
+  // there, and the copy below is taken at least one edge after the first
+  // synchronizer flop saw req. A free-running copy is therefore valid
+  // whenever the synchronized req is high.
   always_ff @(posedge clk) begin
     data_q <= ring_in_data;
   end
 
   // Offer decode. A null or an offer whose phase matches the last one taken
-  // is acknowledged here and goes no further.
+  // is acknowledged here and goes no further. While the Q-Channel has the
+  // ports closed a new req waits behind the synchronizer.
   ring_msg_t offer;
   logic offer_seen;
   logic offer_new;
   logic drop;
 
   assign offer = ring_msg_t'(data_q);
-  assign offer_seen = settled && req_sync && !ack_q;
+  assign req_open = open && req_sync;
+  assign offer_seen = settled && req_open && !ack_q;
   assign offer_new = offer.phase != last_phase_q;
   assign drop = offer_seen && (!offer_new || offer.msg_type == RING_NULL);
 
@@ -68,5 +74,5 @@ module kt_inv_ring_rx
   assign arrival_valid = offer_seen && offer_new && offer.msg_type != RING_NULL;
   assign arrival = offer;
   assign ring_in_ack = ack_q;
-  assign at_rest = !req_sync && !ack_q;
+  assign at_rest = !req_open && !ack_q;
 endmodule

@@ -1,6 +1,8 @@
 // Q-Channel and unit clock gates. The Q-Channel accepts quiescence only when
 // every unit is idle and nothing is arriving at a port, and from then until it
-// has raised QACCEPTn again the top holds every port closed. Each gated unit
+// has raised QACCEPTn again the top holds every port closed. The ring levels
+// come from other clock domains and reach the decision through one
+// synchronizer. Each gated unit
 // has its own clock gate, which runs while the unit is busy, in every cycle in
 // which something arrives for it, and for two cycles after its last activity.
 // The test_enable input holds every gate open for scan and at-speed test.
@@ -54,18 +56,33 @@ module kt_power
     Q_CONTINUE
   } q_state_e;
 
-  // Instance state
+  // Instance state. The neighbours' levels are sampled once, so that the next
+  // state and both answers see the same value at the answering edge.
+  logic [1:0] ring_sync;
+  logic waking;
   logic arriving;
   logic instance_idle;
   logic accept;
 
-  assign arriving = |client_request || apb_psel || ring_in_req || ring_out_ack;
+  kt_sync #(
+      .WIDTH(2)
+  ) u_ring_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d({ring_in_req, ring_out_ack}),
+      .q(ring_sync)
+  );
+
+  assign waking = |client_request || apb_psel || ring_in_req || ring_out_ack;
+  assign arriving = |client_request || apb_psel || ring_sync != '0;
   assign instance_idle = &gated_idle && ctx_idle && inv_idle;
   assign accept = power.accept_enable && instance_idle && !arriving;
 
   // Q-Channel state
   logic qreqn_sync;
-  q_state_e state_q;
+  // Kept in its own binary code, so that every state flop keeps its name and
+  // its reset through synthesis
+  (* fsm_encoding = "none" *) q_state_e state_q;
   q_state_e state_next;
   logic qacceptn_q;
   logic qdeny_q;
@@ -107,8 +124,13 @@ module kt_power
   assign qacceptn = !rst_n || qacceptn_q;
   assign qdeny = rst_n && qdeny_q;
 
-  // QACTIVE is combinational from the raw inputs because the clock may be off
-  assign qactive = rst_n && (arriving || !instance_idle);
+  // QACTIVE is combinational from the raw inputs because the clock may be off.
+  // The unit idle levels arrive late in the cycle, so they meet the rest only
+  // at the last gate.
+  (* keep *) logic active_early;
+
+  assign active_early = waking || !ctx_idle || !inv_idle;
+  assign qactive = rst_n && (active_early || gated_idle != '1);
 
   // Port masks
   assign ports_open = qacceptn_q;

@@ -10,6 +10,7 @@ bind kt_power kt_power_sva u_power_sva (
     .accept_enable(power.accept_enable),
     .instance_idle(instance_idle),
     .arriving(arriving),
+    .waking(waking),
     .ports_open(ports_open),
     .apb_psel(apb_psel),
     .apb_penable(apb_penable),

@@ -12,6 +12,7 @@ module kt_power_sva
     input logic accept_enable,
     input logic instance_idle,
     input logic arriving,
+    input logic waking,
     input logic ports_open,
     input logic apb_psel,
     input logic apb_penable,
@@ -75,7 +76,7 @@ module kt_power_sva
       !qacceptn |-> !ports_open && !apb_select && !apb_enable && !apb_ready_open);
 
   a_stopped_active :
-  assert property (@(posedge clk) disable iff (!rst_n) !qacceptn && arriving |-> qactive);
+  assert property (@(posedge clk) disable iff (!rst_n) !qacceptn && waking |-> qactive);
 
   // Handshake against the interface state
   localparam int ANSWER_CYCLES = 4;
@@ -122,7 +123,7 @@ module kt_power_sva
   )) |-> wait_cycles == 3'(ANSWER_CYCLES));
 
   a_active_when_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) arriving || !instance_idle |-> qactive);
+  assert property (@(posedge clk) disable iff (!rst_n) waking || !instance_idle |-> qactive);
 
   // APB seen by the register file
   a_apb_same_completion :

@@ -456,7 +456,6 @@ module kt_top
   logic apb_select;
   logic apb_enable;
   logic apb_ready_open;
-  logic ring_in_req_open;
   logic inv_idle;
   logic [NUM_PORTS-1:0] client_request;
   logic [GATED_UNITS-1:0] gated_idle;
@@ -860,7 +859,8 @@ module kt_top
       .clk(clk),
       .rst_n(rst_n),
       .node_id(node_id),
-      .ring_in_req(ring_in_req_open),
+      .ring_in_open(ports_open),
+      .ring_in_req(ring_in_req),
       .ring_in_ack(ring_in_ack),
       .ring_in_data(ring_in_data),
       .ring_out_req(ring_out_req),
@@ -868,9 +868,6 @@ module kt_top
       .ring_out_data(ring_out_data),
       .ring(ring)
   );
-
-  // The ring node of kt_inv takes ring_in_req through the Q-Channel mask
-  assign ring_in_req_open = ring_in_req && ports_open;
 
   // Raw client requests, seen even while the ports are closed
   assign client_request = {

@@ -11,6 +11,9 @@ module tb_power;
   // QREQn is answered at the third rising edge after it is first sampled at a new level
   localparam int ANSWER_EDGES = 3;
 
+  // The decision sees the ring levels as sampled two edges before the answering edge
+  localparam int RING_SAMPLE_EDGES = 2;
+
   // A gated clock runs for two cycles after the unit's last busy or wake-up cycle
   localparam int TAIL_CYCLES = 2;
 
@@ -94,6 +97,7 @@ module tb_power;
   // Model
   // Index n holds QREQn as sampled n edges ago
   logic [ANSWER_EDGES+1:0] qreqn_seen;
+  logic [RING_SAMPLE_EDGES-1:0] ring_seen;
   logic model_acceptn;
   logic model_deny;
   logic model_setup;
@@ -104,6 +108,10 @@ module tb_power;
 
   function automatic logic arriving();
     return client_request != '0 || apb_psel || ring_in_req || ring_out_ack;
+  endfunction
+
+  function automatic logic arriving_sampled();
+    return client_request != '0 || apb_psel || ring_seen[RING_SAMPLE_EDGES-1];
   endfunction
 
   function automatic logic all_idle();
@@ -134,7 +142,7 @@ module tb_power;
       qreqn_seen  = {qreqn_seen[ANSWER_EDGES:0], qreqn};
       if (qreqn_seen[ANSWER_EDGES] != qreqn_seen[ANSWER_EDGES+1]) begin
         if (!qreqn_seen[ANSWER_EDGES]) begin
-          if (power.accept_enable && all_idle() && !arriving()) begin
+          if (power.accept_enable && all_idle() && !arriving_sampled()) begin
             model_acceptn = 1'b0;
             accepts++;
           end else begin
@@ -147,6 +155,7 @@ module tb_power;
         end
       end
     end
+    ring_seen = rst_n ? {ring_seen[RING_SAMPLE_EDGES-2:0], ring_in_req || ring_out_ack} : '0;
 
     // Compare once the edge has settled
     #1;
@@ -257,6 +266,7 @@ module tb_power;
     accepts = 0;
     denials = 0;
     model_tail = '1;
+    ring_seen = '0;
     power.clock_gate = '0;
     power.accept_enable = 1'b0;
     quiet();
@@ -345,8 +355,7 @@ module tb_power;
     end
     end_test();
 
-    // A ring request raised in the cycle of the accept keeps QACTIVE up,
-    // and one raised in the cycle of the decision gets a denial
+    // A ring request raised in the cycle of the accept keeps QACTIVE up
     begin_test("power_dr19");
     for (int round = 0; round < 4; round++) begin
       quiet();
@@ -372,15 +381,44 @@ module tb_power;
       quiet();
       wait_cycles(1);
     end
-    for (int round = 0; round < 2; round++) begin
+    end_test();
+
+    // A ring level raised before the sample that the decision uses gets a
+    // denial. One raised after it gets an accept, holds QACTIVE up while the
+    // ports stay closed, and is seen only after the exit.
+    begin_test("power_ring_sample");
+    for (int round = 0; round < 8; round++) begin
+      int lead;
+      bit ring_in;
+      bit denied;
+      lead = round % 4;
+      ring_in = round < 4;
       quiet();
       qreqn = 1'b0;
-      wait_cycles(ANSWER_EDGES);
-      ring_in_req = 1'b1;
+      wait_cycles(ANSWER_EDGES - lead);
+      if (ring_in) ring_in_req = 1'b1;
+      else ring_out_ack = 1'b1;
+      wait_cycles(lead);
+      @(posedge clk);
+      #2;
+      denied = qdeny;
+      if (lead >= RING_SAMPLE_EDGES && !denied) begin
+        fail($sformatf("ring level raised %0d cycles before the answer was not denied", lead));
+      end
+      if (lead < RING_SAMPLE_EDGES) begin
+        if (qacceptn) begin
+          fail($sformatf("ring level raised %0d cycles before the answer was not accepted", lead));
+        end
+        if (!qactive) fail("QACTIVE low with a ring level raised after the sample");
+        repeat (4) begin
+          @(negedge clk);
+          if (ports_open || !qactive) fail("ports opened or QACTIVE fell while stopped");
+        end
+      end
       @(negedge clk);
-      if (!qdeny) fail("ring request in the decision cycle was not denied");
-      ring_in_req = 1'b0;
       release_request();
+      quiet();
+      wait_cycles(1);
     end
     end_test();
 
