@@ -143,10 +143,13 @@ apb_prdata           out    32
 apb_pslverr          out    1
 ring_in_req          in     1     Four-phase request from the upstream node
 ring_in_ack          out    1
-ring_in_data         in     RD    Message, stable while ring_in_req is high
+ring_in_data         in     RD    Message, settled when ring_in_req rises
+                                  and stable while it is high
 ring_out_req         out    1     Four-phase request to the downstream node
 ring_out_ack         in     1
-ring_out_data        out    RD    Message, stable while ring_out_req is high
+ring_out_data        out    RD    Message, loaded a cycle before
+                                  ring_out_req rises and stable while it
+                                  is high
 node_id              in     2     Static strap, ring origin of this instance
 irq_secure           out    1     Level interrupt of the secure fault queue
 irq_normal           out    1     Level interrupt of the normal fault queue
@@ -201,6 +204,40 @@ answers up to three of its cycles later has ``A`` = 3 and needs 16 at half
 the frequency. Simulation stops with an assertion of the ring checker on a
 value outside the range. A neighbour outside the rule is not supported (see
 *Shootdown ring and sync protocol*, Links).
+
+Ring link timing
+~~~~~~~~~~~~~~~~
+
+Only req and ack are synchronized. The receiver copies ``ring_in_data`` in
+every cycle and decodes the copy taken at the edge where its synchronized req
+first shows high, at least one edge after its first synchronizer flop sampled
+req. The sender loads ``ring_out_data`` one ``clk`` cycle before it raises
+``ring_out_req``, and keeps it until ack has fallen after the handshake. Data
+and req are not timed against each other as synchronous paths, because the
+two ends run on unrelated clocks. The link rule bounds instead how late a data
+bit may be against req:
+
+===========  ===================================================  ==========
+Rule         Limit                                                425 MHz
+===========  ===================================================  ==========
+Port path    Between a ring pin and its flop, for data, req and   588 ps
+             ack, at most 0.25 of the period
+Output lead  ``ring_out_data`` stable at the pins at least 0.75   1,762 ps
+             of the period before ``ring_out_req`` rises
+Input lead   ``ring_in_data`` settled at the pins no later than   0 ps
+             ``ring_in_req`` rises
+===========  ===================================================  ==========
+
+Between two instances the data wires may therefore be slower than the req
+wire by up to 0.75 of the sending instance's period. The integrator holds
+this with a maximum-delay or skew constraint on each link's data and req nets
+taken together, instead of input and output delays, and does not check hold
+on them. The timing constraints of ``make synth`` set the port path on every
+ring port of the instance. A neighbour of another design must settle its
+data at our pins before its req rises there. The receiver has some margin
+beyond the rule, as a bit that settles up to one of its periods less 588 ps
+after req is still copied correctly, but that margin is left to the
+synchronizer.
 
 Translation
 -----------
@@ -635,8 +672,9 @@ the cycle that ends with the answering edge:
 * the fault writer holds no record and has no write outstanding,
 * both ring links are at rest, with req and ack low on both sides after
   synchronization,
-* no client AWVALID, WVALID or ARVALID is high, PSEL is low, and the raw
-  ``ring_in_req`` and ``ring_out_ack`` are low.
+* ``ring_in_req`` and ``ring_out_ack`` were low at the edge two cycles before
+  the answering edge,
+* no client AWVALID, WVALID or ARVALID is high and PSEL is low.
 
 Otherwise it denies (QDENY high). While ``ACCEPT_ENABLE`` is clear, which is
 its reset value, every request is denied. The states follow the AMBA
@@ -657,13 +695,21 @@ The controller lowers ``qreqn`` only in RUN and raises it only in STOPPED or
 DENIED, and it must have the clock running again before it raises
 ``qreqn`` in STOPPED.
 
+The ring levels come from other clock domains, so the Q-Channel takes them
+through a synchronizer of its own and decides on that one sample. With
+``qreqn`` first sampled low at edge 10, the answer at edge 13 uses the ring
+levels of edge 11. A ``ring_in_req`` that rises after edge 11 does not hold
+the answer back. The instance accepts, the req waits at the closed port, and
+QACTIVE rises with it, so the controller restarts the clock if it had stopped
+it and raises ``qreqn``. The message is taken after the exit.
+
 While the ports are closed (QACCEPTn low) the instance accepts no transfer on
 any port. AWREADY, WREADY and ARREADY of every client port and ``apb_pready``
-are low, and ``ring_in_req`` is not seen. A requester simply waits with its
-VALID or PSEL high. ``ring_out_ack`` needs no mask, because a neighbour raises
-it only in answer to ``ring_out_req`` and both links are at rest when
-quiescence is accepted. The instance therefore stays idle from the accept
-until the exit. An APB transfer that is already in its access phase when
+are low, and the ring receiver ignores its synchronized ``ring_in_req``. A
+requester simply waits with its VALID or PSEL high. ``ring_out_ack`` needs no
+mask, because a neighbour raises it only in answer to ``ring_out_req`` and
+both links are at rest when quiescence is accepted. The instance therefore
+stays idle from the accept until the exit. An APB transfer that is already in its access phase when
 QACCEPTn rises gets one more wait state before it completes.
 
 QACTIVE is high while any client AWVALID, WVALID or ARVALID, PSEL, the raw

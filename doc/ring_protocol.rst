@@ -60,9 +60,13 @@ Links
 Each link is a four-phase handshake with the data held stable while req is
 high. The receiver synchronizes req and the sender synchronizes ack through
 ``kt_sync``, so the two neighbours may run on unrelated clocks. The sender
-loads the data register and raises req only when its synchronized ack is low,
-and the receiver raises ack once it has taken the message and lowers it when
-it sees req low. The data registers are not reset.
+loads the data register only when its req and synchronized ack are low, and
+raises req one cycle later, so that the data has settled before the receiver
+can see req. The receiver raises ack once it has taken the message and lowers
+it when it sees req low. The data registers are not reset, and a reset in the
+cycle between the load and req leaves req low. The skew that data and req may
+have between two nodes is given in *Keene-TLB interface specification*,
+Ring link timing.
 
 Every handshake carries a phase bit, which the sender toggles for each new
 offer. The receiver keeps the phase of the last offer it acknowledged (its
@@ -145,9 +149,10 @@ top-level testbench reports such an ack as a breach of this rule.
 
 A node stopped by its Q-Channel while a neighbour is reset with req high is
 safe, although the neighbour's settle counts its own cycles while our clock
-is stopped. While QACCEPTn is low the node does not see ``ring_in`` req, and
-its clock restarts before QREQn rises, so both synchronizer stages reload
-from the current levels before the node looks at ``ring_in`` again.
+is stopped. While QACCEPTn is low the receiver ignores its synchronized
+``ring_in`` req, and the clock restarts before QREQn rises, so both
+synchronizer stages reload from the current levels before the receiver looks
+at ``ring_in`` again.
 
 A sender that is reset with req high may still have its message taken,
 because the receiver's synchronizer shows req for two more cycles and the

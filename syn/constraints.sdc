@@ -415,7 +415,6 @@ if {$design eq "kt_top"} {
     downstream      {m0_* m1_* m2_* m3_*}           {0.30 0.05} {0.30 0.05}
     table           {t_*}                           {0.30 0.05} {0.30 0.05}
     apb             {apb_*}                         {0.40 0.05} {0.40 0.05}
-    ring            {ring_in_* ring_out_*}          {0.40 0.05} {0.40 0.05}
     qchannel        {qreqn qacceptn qdeny qactive}  {0.40 0.05} {0.40 0.05}
     strap_interrupt {node_id irq_secure irq_normal} {0.40 0.05} {0.40 0.05}
     reset           {rst_n}                         {0.30 0.05} {0.30 0.05}
@@ -459,9 +458,49 @@ if {$design eq "kt_top"} {
     lappend grouped test_enable
   }
 
-  # Clock outputs of the clock gates take no data budget
+  # The outputs of the clock gates are clocks, not data, so each gate cell
+  # gets a generated clock (found by type, as synthesis renames the cells).
+  # The way from a gate to its port is held to a quarter of the period, as it
+  # adds to the insertion delay of the gated unit's clock tree.
   set clock_outputs [get_ports -quiet gated_clk*]
-  foreach port $clock_outputs { lappend grouped [get_full_name $port] }
+  set gate_index 0
+  foreach cell [get_cells -hierarchical -quiet -filter "ref_name =~ ICGx*_ASAP7_75t_R"] {
+    create_generated_clock -name gated_clk_$gate_index -source [get_ports clk] -divide_by 1 \
+      [get_pins -of_objects $cell -filter "direction == output"]
+    incr gate_index
+  }
+  if {[llength $clock_outputs]} {
+    set_max_delay -ignore_clock_latency [expr {0.25 * $clk_period}] -to $clock_outputs
+    foreach port $clock_outputs { lappend grouped [get_full_name $port] }
+  }
+}
+
+# Ring links
+#
+# The ring neighbours run on clocks unrelated to clk, so the ring ports are not
+# synchronous I/O. req and ack enter synchronizers, and the receiver uses its
+# data only once the synchronized req has risen. What has to be bounded is how
+# late a data bit can be against req. The sender drives the data a whole cycle
+# ahead of req, and the receiver needs it settled at its pins when req rises
+# there. We hold every path between a ring port and its flop to a quarter of the
+# period, which leaves the two wires between instances three quarters of the
+# sender's period for data to lag req. The same limit in a unit run overrides
+# the port budgets. No clock relates the two ends, so hold is not checked.
+set ring_path [expr {0.25 * $clk_period}]
+set ring_inputs [get_ports -quiet {ring_in_req ring_in_data* ring_out_ack}]
+set ring_outputs [get_ports -quiet {ring_in_ack ring_out_req ring_out_data*}]
+if {[llength $ring_inputs]} {
+  set_input_delay 0 -clock clk $ring_inputs
+  set_max_delay -ignore_clock_latency $ring_path -from $ring_inputs -to [all_registers -data_pins]
+  set_false_path -hold -from $ring_inputs -to [all_registers -data_pins]
+}
+if {[llength $ring_outputs]} {
+  set_output_delay 0 -clock clk $ring_outputs
+  set_max_delay -ignore_clock_latency $ring_path -from [all_registers -clock_pins] -to $ring_outputs
+  set_false_path -hold -to $ring_outputs
+}
+foreach port [concat $ring_inputs $ring_outputs] {
+  lappend grouped [regsub {\[.*\]$} [get_full_name $port] ""]
 }
 
 # Every port but the clock must sit in a group

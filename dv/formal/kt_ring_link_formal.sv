@@ -53,13 +53,29 @@ module kt_ring_link_formal
       .at_rest(tx_at_rest)
   );
 
+  // Link wires. The phase and marker bits reach the receiver one sender edge
+  // after the rest of the data, which is as late as the link rule allows.
+  logic [1:0] late_bits;
+  ring_msg_t rx_data;
+
+  always_ff @(posedge tx_clk) begin
+    late_bits <= {ring_msg_t'(ring_data).phase, ring_msg_t'(ring_data).seq[0]};
+  end
+
+  always_comb begin
+    rx_data = ring_msg_t'(ring_data);
+    rx_data.phase = late_bits[1];
+    rx_data.seq[0] = late_bits[0];
+  end
+
   kt_inv_ring_rx u_rx (
       .clk(rx_clk),
       .rst_n(rx_rst_n),
       .settled(rx_settled),
+      .open(1'b1),
       .ring_in_req(ring_req),
       .ring_in_ack(ring_ack),
-      .ring_in_data(ring_data),
+      .ring_in_data(rx_data),
       .arrival_valid(arrival_valid),
       .arrival(arrival),
       .arrival_take(arrival_take),
@@ -166,11 +182,14 @@ module kt_ring_link_formal
   end
 
   // Properties. The sender ends a handshake at the edge where it lowers req
-  // on a synchronized ack. The data check needs no bound on the clocks, so
-  // it is left out of the proofs with one.
+  // on a synchronized ack. The check of stable data needs no bound on the
+  // clocks, so it is left out of the proofs with one.
   always_ff @(posedge tx_clk) begin
     if (CLOCK_RATIO == 0 && tx_started && tx_rst_n && last_req && ring_req) begin
       data_stable : assert (ring_data == last_data);
+    end
+    if (tx_started && tx_rst_n && !last_req && ring_req) begin
+      data_before_req : assert (ring_data == last_data);
     end
     if (handshake_ends) begin
       ack_of_message : assert (ack_marker == data_marker);

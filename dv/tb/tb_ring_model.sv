@@ -738,6 +738,7 @@ module tb_ring_model #(
 
   typedef enum {
     OFFER_IDLE,
+    OFFER_LEAD,
     OFFER_REQ,
     OFFER_DONE
   } offer_state_e;
@@ -778,11 +779,21 @@ module tb_ring_model #(
 
   initial out_ack = 1'b0;
 
-  // Instance ring_out, checked at the instance's edges
+  // Instance ring_out, checked at the instance's edges. Link rule: the data is stable for a whole
+  // instance cycle before req rises and while req is high.
+  message_t out_data_last;
+
   always @(posedge clk) begin
     if (instance_rst_n) begin
       if (out_req && !out_req_last) begin
         if (out_ack) violation("instance raised ring_out req while ack was high");
+        if (out_data != out_data_last) begin
+          violation($sformatf(
+                    "ring_out data changed from %h to %h in the cycle before req rose",
+                    out_data_last,
+                    out_data
+                    ));
+        end
         out_rise = longint'(cycle);
         out_rise_data = out_data;
         out_rise_open = open_work_since;
@@ -797,7 +808,8 @@ module tb_ring_model #(
         violation("instance lowered ring_out req before ack");
       end
     end
-    out_req_last <= instance_rst_n && out_req;
+    out_req_last  <= instance_rst_n && out_req;
+    out_data_last <= out_data;
     if (out_ack) ack_high_at = longint'(cycle);
   end
 
@@ -952,8 +964,21 @@ module tb_ring_model #(
     in_req_last <= in_req;
   end
 
-  // The last model node offers messages on ring_in
+  // The last model node offers messages on ring_in. Link rule: the data is driven a cycle of ours
+  // ahead of req, except one bit per offer, which changes with req as the latest the rule allows.
+  // The late bit moves on by one with every offer.
+  message_t lead_data;
+  int unsigned late_bit = 0;
+
   initial in_req = 1'b0;
+
+  function automatic message_t offer_lead(message_t message);
+    lead_data = link_offer(message);
+    late_bit = (late_bit + 1) % $bits(message_t);
+    message = lead_data;
+    message[late_bit] = in_data[late_bit];
+    return message;
+  endfunction
 
   always @(posedge neighbour_clk) begin
     logic ack_seen;
@@ -978,17 +1003,20 @@ module tb_ring_model #(
           if (!ack_seen) cut_return_open = 1'b0;
           if (in_null_due && !ack_seen) begin
             offering_null = 1'b1;
-            in_data <= link_offer('0);
-            in_req <= 1'b1;
-            offer_state <= OFFER_REQ;
+            in_data <= offer_lead('0);
+            offer_state <= OFFER_LEAD;
           end else if (head_ready(NODES - 1) && !ack_seen) begin
             offered = queue[NODES-1][0];
             offer_delivered = 1'b0;
-            in_data <= link_offer(offered.message);
-            in_req  <= 1'b1;
-            offered_at = longint'(cycle);
-            offer_state <= OFFER_REQ;
+            in_data <= offer_lead(offered.message);
+            offer_state <= OFFER_LEAD;
           end
+        end
+        OFFER_LEAD: begin
+          in_data <= lead_data;
+          in_req  <= 1'b1;
+          if (!offering_null) offered_at = longint'(cycle);
+          offer_state <= OFFER_REQ;
         end
         OFFER_REQ: begin
           // On its own clock the node can see ack before the check above has recorded its

@@ -1,4 +1,6 @@
-// Sending half of a ring link
+// Sending half of a ring link. The data register is loaded one cycle before
+// req rises and holds until the handshake has ended, so the receiver, on an
+// unrelated clock, sees settled data whenever it sees req.
 module kt_inv_ring_tx
   import kt_pkg::*;
 (
@@ -15,6 +17,7 @@ module kt_inv_ring_tx
 );
   logic ack_sync;
   logic req_q;
+  logic loaded_q;
   logic phase_q;
   logic null_q;
   ring_msg_t data_q;
@@ -34,18 +37,24 @@ module kt_inv_ring_tx
   logic send_null;
   logic start;
 
-  assign link_free = settled && !req_q && !ack_sync;
+  assign link_free = settled && !req_q && !loaded_q && !ack_sync;
   assign send_null = link_free && null_q;
   assign load_ready = link_free && !null_q;
   assign start = send_null || (load_valid && load_ready);
 
+  // Data goes out a cycle ahead of req. A reset in that cycle leaves req low,
+  // and the next handshake starts with a null over the new data.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      loaded_q <= 1'b0;
       req_q <= 1'b0;
-    end else if (start) begin
-      req_q <= 1'b1;
-    end else if (ack_sync) begin
-      req_q <= 1'b0;
+    end else begin
+      loaded_q <= start;
+      if (loaded_q) begin
+        req_q <= 1'b1;
+      end else if (ack_sync) begin
+        req_q <= 1'b0;
+      end
     end
   end
 
@@ -74,5 +83,5 @@ module kt_inv_ring_tx
 
   assign ring_out_req = req_q;
   assign ring_out_data = data_q;
-  assign at_rest = !req_q && !ack_sync && !null_q;
+  assign at_rest = !req_q && !loaded_q && !ack_sync && !null_q;
 endmodule

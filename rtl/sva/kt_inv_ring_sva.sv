@@ -51,6 +51,13 @@ module kt_inv_ring_sva
   ))
   else $error("ring_out_data changed while req was high");
 
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      ring_out_req
+  ) |-> $stable(
+      ring_out_data
+  ))
+  else $error("ring_out_data changed in the cycle before req rose");
+
   assert property (@(posedge clk) disable iff (!rst_n)
     ring_out_req && !out_ack_sync |=> ring_out_req)
   else $error("ring_out_req fell before ack was seen");
