@@ -511,7 +511,8 @@ The ring model checks the following properties.
   has completed unless the reset of its node lost it.
 
 The link model ``kt_ring_link`` has one link, three messages and two resets
-of either side at any point. Every register that is not reset may hold any
+of either side at any point. The sender loads its data and raises req in two
+steps, as the RTL does. Every register that is not reset may hold any
 value at power-on, and each synchronizer may show a level late or miss a short
 pulse, which stands for any clock ratio. The settle time is modeled as "no
 edge left in a synchronizer and the receiver has answered what it saw", which
@@ -559,12 +560,14 @@ kt_ring       7,640,144   662 s     no fence, no discard after reset, no
                                     generation
 kt_inv_pipe   51,164      139 s     no address window
 kt_ring_turn  4,290,761   95 s      no turn requests (bound exceeded)
-kt_ring_link  1,812       0 s       no null (an acknowledged message was not
+kt_ring_link  1,936       0 s       no null (an acknowledged message was not
                                     taken), no phase (taken twice), no settle
                                     (data changes under a sampled req)
 ============  ==========  ========  ===========================================
 
-The whole target, with compilation and the variants, took 39 minutes. The
+The link row comes from a later run of ``make -C dv/model kt_ring_link``,
+after the sender's load and its req became two steps. The whole target, with
+compilation and the variants, took 39 minutes. The
 ring model runs longer than the five minutes we aim for, mostly because of its
 scenario with three resets, and its variant without the generation needed 356
 seconds to reach its counterexample.

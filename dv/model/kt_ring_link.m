@@ -19,7 +19,7 @@ type
     id: id_t;
     phase: boolean;
   end;
-  tx_state_t: enum { IDLE, WAIT_ACK, WAIT_ACK_LOW };
+  tx_state_t: enum { IDLE, LOADED, WAIT_ACK, WAIT_ACK_LOW };
   next_t: 1 .. MESSAGES + 1;
 
 var
@@ -63,9 +63,7 @@ procedure load(d: data_t);
 begin
   assert !sampling() "data is stable while the receiver can sample it";
   data := d;
-  req := true;
-  req_rose := true;
-  tx_state := WAIT_ACK;
+  tx_state := LOADED;
 end;
 
 ruleset power_tx_phase: boolean; power_rx_phase: boolean; power_data_phase: boolean do
@@ -148,6 +146,17 @@ begin
     d.id := next_id;
   end;
   load(d);
+end;
+
+-- req rises a cycle after the data, so the receiver never sees req before
+-- the data it goes with
+rule "sender raises req"
+  !tx_reset & tx_state = LOADED
+==>
+begin
+  req := true;
+  req_rose := true;
+  tx_state := WAIT_ACK;
 end;
 
 rule "sender sees ack"
