@@ -2,10 +2,10 @@
 // every unit is idle and nothing is arriving at a port, and from then until it
 // has raised QACCEPTn again the top holds every port closed. The ring levels
 // come from other clock domains and reach the decision through one
-// synchronizer. Each gated unit
-// has its own clock gate, which runs while the unit is busy, in every cycle in
-// which something arrives for it, and for two cycles after its last activity.
-// The test_enable input holds every gate open for scan and at-speed test.
+// synchronizer. Each gated unit has its own clock gate, which runs while the
+// unit is busy, in every cycle in which something arrives for it, and for two
+// cycles after its last activity. The test_enable input holds every gate open
+// for scan and at-speed test.
 module kt_power
   import kt_pkg::*;
 (
