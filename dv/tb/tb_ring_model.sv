@@ -1029,6 +1029,7 @@ module tb_ring_model #(
           end else if (ack_seen && !(own_clock && in_ack && !in_ack_last)) begin
             void'(queue[NODES-1].pop_front());
             if (!offer_delivered) delivered(offered, offered_at, ack_rise);
+            offer_delivered = 1'b1;
             in_req <= 1'b0;
             offer_state <= OFFER_DONE;
           end

@@ -946,28 +946,30 @@ task automatic test_qch_ring_wake();
   qch_release();
   wait_ring_idle();
 
-  // The request rises in cycle 1 + delay after QREQn falls, and the answer falls in cycle 4.
-  // Up to delay 2 the request is high in the answering cycle and must be denied.
-  for (int delay = 0; delay < 10; delay++) begin
+  // The model is released at edge delay, counted from the edge at which QREQn falls, loads its
+  // data at the next edge and raises req at the one after. The answer comes at edge 4 and uses
+  // the ring levels sampled at edge 2, so a release before edge 0 must be denied and a later
+  // one accepted, with the message waiting until the exit.
+  for (int delay = -3; delay < 10; delay++) begin
     int unsigned uid;
     ring.hold(1'b1);
     ring.inject_inv(2, kt_ref_sync_pkg::OP_INV_VMID, 1'b0, '0, '0, fresh_vmid(), '0, uid);
-    repeat (12) @(posedge clk);
-    @(posedge clk);
-    qreqn <= 1'b0;
+    repeat (10) @(posedge clk);
     fork
       begin
-        repeat (delay) @(posedge clk);
+        repeat (3 + delay) @(posedge clk);
         #1 ring.hold(1'b0);
       end
       begin
+        repeat (3) @(posedge clk);
+        qreqn <= 1'b0;
         repeat (5) @(posedge clk);
         #1 accepted = !qacceptn;
         if (qacceptn && !qdeny) fail($sformatf("no answer to the request with delay %0d", delay));
       end
     join
-    qch_expect(accepted, delay >= 3, $sformatf(
-               "request with ring_in req rising after %0d cycles", delay));
+    qch_expect(accepted, delay >= 0, $sformatf(
+               "request with ring_in req released %0d cycles after QREQn fell", delay));
     if (accepted) begin
       repeat (40) @(posedge clk);
       #1;
