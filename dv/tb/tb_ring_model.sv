@@ -894,7 +894,7 @@ module tb_ring_model #(
             receive(0, make_item(message, taken_incarnation));
           end else begin
             forwarded_by_instance[message.kind]++;
-            if (offer_state == OFFER_REQ && !offer_delivered && in_ack &&
+            if (offer_state == OFFER_REQ && !offering_null && !offer_delivered && in_ack &&
                 offered.message == without_instance_turn(
                     message
                 )) begin
@@ -1121,7 +1121,8 @@ module tb_ring_model #(
 
     // The instance may still take the message under a request cut short, or have taken the one
     // under an ack we had not yet seen
-    if (node == NODES - 1 && offer_state == OFFER_REQ && offered.message.origin != node_id) begin
+    if (node == NODES - 1 && offer_state == OFFER_REQ && !offering_null &&
+        offered.message.origin != node_id) begin
       expected_forward.push_back('{message: offered.message, droppable: 1'b1, offered: offered_at
                                  });
     end
