@@ -149,9 +149,9 @@ begin
 end;
 
 -- req rises a cycle after the data, so the receiver never sees req before
--- the data it goes with
+-- the data it goes with, and only while the synchronized ack is low
 rule "sender raises req"
-  !tx_reset & tx_state = LOADED
+  !tx_reset & tx_state = LOADED & !ack_view
 ==>
 begin
   req := true;

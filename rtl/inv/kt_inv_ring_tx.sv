@@ -43,18 +43,19 @@ module kt_inv_ring_tx
   assign start = send_null || (load_valid && load_ready);
 
   // Data goes out a cycle ahead of req. A reset in that cycle leaves req low,
-  // and the next handshake starts with a null over the new data.
+  // and the next handshake starts with a null over the new data. An ack that
+  // rises in that cycle can only be a late one of a neighbour outside the
+  // settle rule, and req still waits for it to fall.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       loaded_q <= 1'b0;
       req_q <= 1'b0;
+    end else if (loaded_q && !ack_sync) begin
+      loaded_q <= 1'b0;
+      req_q <= 1'b1;
     end else begin
-      loaded_q <= start;
-      if (loaded_q) begin
-        req_q <= 1'b1;
-      end else if (ack_sync) begin
-        req_q <= 1'b0;
-      end
+      if (start) loaded_q <= 1'b1;
+      if (ack_sync) req_q <= 1'b0;
     end
   end
 
