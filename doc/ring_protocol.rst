@@ -60,9 +60,13 @@ Links
 Each link is a four-phase handshake with the data held stable while req is
 high. The receiver synchronizes req and the sender synchronizes ack through
 ``kt_sync``, so the two neighbours may run on unrelated clocks. The sender
-loads the data register and raises req only when its synchronized ack is low,
-and the receiver raises ack once it has taken the message and lowers it when
-it sees req low. The data registers are not reset.
+loads the data register only when its req and synchronized ack are low, and
+raises req one cycle later, so that the data has settled before the receiver
+can see req. The receiver raises ack once it has taken the message and lowers
+it when it sees req low. The data registers are not reset, and a reset in the
+cycle between the load and req leaves req low. The skew that data and req may
+have between two nodes is given in *Keene-TLB interface specification*,
+Ring link timing.
 
 Every handshake carries a phase bit, which the sender toggles for each new
 offer. The receiver keeps the phase of the last offer it acknowledged (its
@@ -145,9 +149,10 @@ top-level testbench reports such an ack as a breach of this rule.
 
 A node stopped by its Q-Channel while a neighbour is reset with req high is
 safe, although the neighbour's settle counts its own cycles while our clock
-is stopped. While QACCEPTn is low the node does not see ``ring_in`` req, and
-its clock restarts before QREQn rises, so both synchronizer stages reload
-from the current levels before the node looks at ``ring_in`` again.
+is stopped. While QACCEPTn is low the receiver ignores its synchronized
+``ring_in`` req, and the clock restarts before QREQn rises, so both
+synchronizer stages reload from the current levels before the receiver looks
+at ``ring_in`` again.
 
 A sender that is reset with req high may still have its message taken,
 because the receiver's synchronizer shows req for two more cycles and the
@@ -506,7 +511,8 @@ The ring model checks the following properties.
   has completed unless the reset of its node lost it.
 
 The link model ``kt_ring_link`` has one link, three messages and two resets
-of either side at any point. Every register that is not reset may hold any
+of either side at any point. The sender loads its data and raises req in two
+steps, as the RTL does. Every register that is not reset may hold any
 value at power-on, and each synchronizer may show a level late or miss a short
 pulse, which stands for any clock ratio. The settle time is modeled as "no
 edge left in a synchronizer and the receiver has answered what it saw", which
@@ -554,12 +560,14 @@ kt_ring       7,640,144   662 s     no fence, no discard after reset, no
                                     generation
 kt_inv_pipe   51,164      139 s     no address window
 kt_ring_turn  4,290,761   95 s      no turn requests (bound exceeded)
-kt_ring_link  1,812       0 s       no null (an acknowledged message was not
+kt_ring_link  1,936       0 s       no null (an acknowledged message was not
                                     taken), no phase (taken twice), no settle
                                     (data changes under a sampled req)
 ============  ==========  ========  ===========================================
 
-The whole target, with compilation and the variants, took 39 minutes. The
+The link row comes from a later run of ``make -C dv/model kt_ring_link``,
+after the sender's load and its req became two steps. The whole target, with
+compilation and the variants, took 39 minutes. The
 ring model runs longer than the five minutes we aim for, mostly because of its
 scenario with three resets, and its variant without the generation needed 356
 seconds to reach its counterexample.
