@@ -149,8 +149,10 @@ module kt_utlb_pages
   logic [PEND_TAGS-1:0] load_slot_onehot;
   logic [PEND_TAGS-1:0] demand_pick;
   logic [PEND_TAGS-1:0] prefetch_pick;
-  logic [PEND_TAG_WIDTH-1:0] demand_last;
-  logic [PEND_TAG_WIDTH-1:0] prefetch_last;
+  // Kept binary, so that synthesis does not recode the pointers into state machines
+  // whose flops lose their RTL names and visible reset
+  (* fsm_encoding = "none" *) logic [PEND_TAG_WIDTH-1:0] demand_last;
+  (* fsm_encoding = "none" *) logic [PEND_TAG_WIDTH-1:0] prefetch_last;
   logic [PREFETCH_WAIT_WIDTH-1:0] prefetch_wait;
   logic prefetch_due;
   logic load_prefetch;
