@@ -9,7 +9,8 @@ Later architecture changes got the same review. The change to the ring
 links and turns added DR-24 to DR-28, and the area cut of the L2 and the walk
 caches added DR-29. A review of the closure work added DR-30 to DR-40, the shared search of
 the micro-TLB added DR-41, and the budget, gate-level and seed runs that
-followed added DR-42 to DR-46. The table keeps each
+followed added DR-42 to DR-46. Verification of the closure work added DR-47
+to DR-52. The table keeps each
 failing case, its severity, the fix now in the design and the test or run
 that covers it. "Not covered yet" means that the part is not built in this
 release, and the case is in the test plan for that part.
@@ -497,15 +498,89 @@ release, and the case is in the test plan for that part.
        ring_in neighbour in link phase 1, the instance forwards a RESET after
        dropping an INV of that neighbour.
      - high until found
-     - Not found in this release (listed).
-     - ``ring_clock_triple`` seed 1009 (failed before the last RTL changes
-       moved its power-on values, passes now, stays listed)
+     - The ring model credited an INV whose handshake the reset had cut short
+       to the null handshake that followed the reset, and so recorded the INV
+       as delivered twice. The instance forwarded the INV once and then the
+       RESET. The model now credits only the offer that is on the link. The
+       old seed 1009 run was not repeated, so this path is the likely cause,
+       not a proven one.
+     - ``ring_in_reset_null_ack`` (fails on the old model on every seed run),
+       ``ring_clock_triple`` seeds 42 and 1009
    * - DR-46
      - The L2 arbiter grants a prefetch lookup only when no demand lookup
-       waits, so a port's prefetch request already sent to the L2 can hold
-       the drain of its epoch under steady demand from the other ports.
-       Found by reading, no run has shown it.
+       waits, and the micro-TLB loads an unsent prefetch into its L2 request
+       register only when no demand waits, so a prefetch of a left epoch holds
+       a sync open for as long as other traffic goes on (8,000 cycles and more
+       with three ports hitting the L2).
+     - high
+     - Prefetch lookups get the age limit of installs and invalidation reads,
+       with at most two aged grants in a row past a waiting demand lookup so
+       that an L2 hit stays within its budget. A prefetch in the micro-TLB's
+       request register goes first after 8 demand loads.
+     - ``sync_prefetch_hits``, ``sync_prefetch_traffic``, ``tb_l2tlb``
+       (prefetch_age), ``tb_utlb`` (prefetch_drain), ``kt_l2tlb_arb`` proof
+   * - DR-47
+     - INV_ASID clears the L2 context entry of its own ASID only, so the SRAM
+       copy of a global page that another ASID of the VMID walked survives
+       the sync, and that ASID keeps using the old PA.
+     - high
+     - Each L2 context entry records that it holds a global entry, and
+       INV_ASID clears every such context of the VMID as well as its own.
+     - ``inv_asid_global_l2``, ``tb_l2tlb`` (asid_global)
+   * - DR-48
+     - The micro-TLB's L2 request register takes the lowest unsent pending
+       tag. Reads allocate from the bottom and writes from the top, so under
+       steady read misses a write waits 35,000 cycles, and a sync behind it
+       with it. The walker's descriptor fetch pick and its answer pick have
+       the same fixed order.
+     - high
+     - Round-robin picks in the request register, the fetch pick and the
+       answer pick, with a checker bound on the wait of every unsent tag.
+     - ``miss_write_progress``, ``tb_utlb`` (l2_request_order), ``tb_ptw``
+       (fetch_order, answer_order)
+   * - DR-49
+     - kt_power takes the raw ring levels into its next state, QACCEPTn and
+       QDENY through separate flops, so a req that changes at the answering
+       edge can give QACCEPTn low with QDENY high, or no state at all in the
+       one-hot code that synthesis made. The ports_open mask also sat before
+       the ring receiver's synchronizer.
+     - high
+     - One synchronizer samples both ring levels, and the state and both
+       answers come from that sample. The state keeps its binary code in
+       synthesis. The mask acts after the ring synchronizer. QACTIVE keeps
+       the raw levels.
+     - ``kt_power`` proof with its structural check (each raw ring input
+       reaches one flop), ``tb_power`` (power_ring_sample)
+   * - DR-50
+     - The ring sender loads data and raises req on the same edge, and the
+       receiver copies the data in every cycle, so a data bit that arrives
+       one receiver cycle after req changes the message as it is taken. No
+       constraint bounded the skew.
+     - high
+     - The sender loads its data a cycle before it raises req, and raises req
+       only with the synchronized ack low. The interface gives the skew rule,
+       and the SDC limits every ring port path to a quarter period.
+     - ``kt_ring_link_bounded`` (data_before_req), the ring checker, the
+       top-level ring model's check on ``ring_out``
+   * - DR-51
+     - With two L2 context entries (the gate-level size), an install is
+       granted while both tags ride in the match and read stages, and the
+       allocator reuses tag 0 under a lookup in flight.
      - medium
-     - Not fixed. It needs an age limit for prefetch lookups and a change to
-       the ``kt_l2tlb_arb`` proof (listed).
-     - Not covered yet
+     - While no tag is free of the pipeline, an SRAM install waits and no
+       lookup enters, so a tag frees within two cycles. Larger tables never
+       meet the case.
+     - ``gate_ctx_reuse`` at the gate size, ``tb_l2tlb`` (tag_pressure) at
+       the gate size
+   * - DR-52
+     - A known-issue entry named a test only, so it excused every seed and
+       every failure of that test, and the raster excerpt's listed stall
+       figure hid its hit-rate, SRAM, data and protocol checks.
+       ``make coverage`` could not fail on coverage.
+     - high
+     - An entry names the test, the seed and the failure text, a run with two
+       failures is never excused, and the stall figure is a result of its
+       own. Coverage fails below 90% of lines or branches and on any missed
+       cover point that is not listed.
+     - ``make test`` and ``make coverage``, each checked with a planted
+       failure
