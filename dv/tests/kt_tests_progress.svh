@@ -296,6 +296,9 @@ task automatic test_sync_prefetch_hits();
   progress_begin(1'b1);
   progress_watchdog(400_000, "sync_prefetch_hits");
   set_table_latency(40, 40);
+
+  // The L2 sees a lookup in nearly every cycle only when downstream answers this fast
+  set_down_latency(1, 4);
   distance = 3'($urandom_range(7, 1));
   cold = progress_add_space(1'b1, 8'd1, 1'b1, 1'b0, 1'b1, distance, 16'd3, 14'd3, 256);
   hot = progress_add_space(1'b1, 8'd2, 1'b1, 1'b0, 1'b0, 3'd1, 16'd4, 14'd3, 160);
@@ -401,7 +404,8 @@ task automatic test_miss_write_progress();
   bit mixed;
   progress_begin(1'b0);
   set_table_latency(40, 160);
-  traffic_cycles = 30_000;
+  set_down_latency(1, 4);
+  traffic_cycles = 60_000;
   void'($value$plusargs("progress_cycles=%d", traffic_cycles));
   progress_watchdog(traffic_cycles + 200_000, "miss_write_progress");
   for (int index = 0; index < PORTS; index++) begin
@@ -412,7 +416,8 @@ task automatic test_miss_write_progress();
   progress_bound = PROGRESS_REQUEST_BOUND;
   progress_traffic_on = 1'b1;
   traffic_end = longint'(cycle) + longint'(traffic_cycles);
-  mixed = 1'b1;
+  // Each port keeps to its own context unless +progress_mixed=1 spreads its requests over all four
+  mixed = 1'b0;
   void'($value$plusargs("progress_mixed=%d", mixed));
   for (int port = 0; port < PORTS; port++) begin
     fork
