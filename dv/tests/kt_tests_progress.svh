@@ -455,7 +455,7 @@ task automatic test_gate_ctx_reuse();
         add_stream(index[0], 8'(1 + index), 1'b0, 1'b1, 1'b0, 3'd1, 16'(index), 14'(40 + index));
     repeat (3) void'(add_region(stream, 0, random_size(), 4, LEAF_GOOD | PTE_X, LEAF_GOOD | PTE_X));
   end
-  requests = 1500;
+  requests = 6000;
   void'($value$plusargs("progress_requests=%d", requests));
   progress_watchdog(400_000, "gate_ctx_reuse");
   random_traffic(requests, 4'hf, 16, 40);
