@@ -242,8 +242,8 @@ endfunction
 // Tests
 
 // INV_ASID of one ASID must also clear the L2 copy of a global page that another ASID of the
-// VMID installed. The last reads come from ports that have not seen the page, so they reach the
-// L2.
+// VMID installed. The first read after the sync comes from port 1, which has never seen the page,
+// so it cannot be served by a micro-TLB alone.
 task automatic progress_global_case(bit world, bit [40:0] va);
   directed_stream_t first;
   directed_stream_t second;
