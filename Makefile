@@ -257,6 +257,10 @@ REGRESS_FIXED := ref_selfcheck desc_overlap raster_trace raster_4k_s1 raster_4k_
 REGRESS_TESTS ?= $(filter-out $(REGRESS_FIXED),$(TOP_TESTS))
 REGRESS_DIR := build/regress
 
+# The two-entry L2 context table of the gate-level sizes meets a case that larger tables never do
+GATE_SIM_F := syn/gate/kt_sim.f
+GATE_TESTS := tb_l2tlb gate_ctx_reuse
+
 regress:
 	@$(MAKE) -j$(JOBS) test-build TESTS="$(REGRESS_TESTS)" COVERAGE=0
 	@status=0; REGRESS_DIR=$(REGRESS_DIR) REGRESS_SEEDS=$(REGRESS_SEEDS) JOBS=$(JOBS) \
@@ -265,6 +269,8 @@ regress:
 	  echo "Top-level tests on the reduced-size build ($(REDUCED_SIM_F))"; \
 	  $(MAKE) test KT_SIM_F=$(REDUCED_SIM_F) COVERAGE=0 TESTS="$(TOP_TESTS)" || status=1; \
 	fi; \
+	echo "L2 tag tests on the gate-level size build ($(GATE_SIM_F))"; \
+	$(MAKE) test KT_SIM_F=$(GATE_SIM_F) COVERAGE=0 TESTS="$(GATE_TESTS)" || status=1; \
 	exit $$status
 
 # Model checking, outside CI

@@ -68,7 +68,7 @@ The ports, registers and memory formats are specified in
 | `make test` | Unit testbenches and the top-level tests of `dv/tests/tests.list`, then prints `N passed, M failed`. A failure that `dv/tests/known_issues.list` lists by test, seed and FAIL reason is printed and not counted |
 | `make coverage` | Line, branch and cover-point coverage of the RTL from the last `make test`. Fails below 90% of lines or of branches, without data of the top-level testbench, or on a missed cover point that `dv/tests/known_issues.list` does not list |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv` against its test, on copies |
-| `make regress` | Every top-level test whose run draws from its seed (all but `ref_selfcheck`, `desc_overlap` and the raster traces), with the plusargs of its line, over seeds 1001 to 1025 (`REGRESS_SEEDS`), with the seeds run and failed per test in `build/regress/seeds.txt`, then the top-level suite on the reduced-size build, outside CI |
+| `make regress` | Every top-level test whose run draws from its seed (all but `ref_selfcheck`, `desc_overlap` and the raster traces), with the plusargs of its line, over seeds 1001 to 1025 (`REGRESS_SEEDS`), with the seeds run and failed per test in `build/regress/seeds.txt`, then the top-level suite on the reduced-size build and the L2 tag tests (`tb_l2tlb`, `gate_ctx_reuse`) on the gate-level size build, outside CI |
 | `make model` | The rumur models of the ring and the invalidation pipeline (outside CI) |
 | `make raster-frame` | The raster decode trace over a whole frame, with its figures (outside CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 425 MHz (outside CI), of one unit alone with `SYNTH_TOP=<unit>` |
