@@ -724,6 +724,7 @@ tb_ring_model #(
   `include "kt_tests_raster.svh"
   `include "kt_tests_descriptor.svh"
   `include "kt_tests_power.svh"
+  `include "kt_tests_ring_reset.svh"
 
   // Test dispatch
   always @(posedge clk) begin
