@@ -853,7 +853,11 @@ the column names the test written for the case.
    * - ``c_inv_aged`` (kt_l2tlb)
      - An address invalidation read is granted over a waiting
        demand lookup.
-     - Not hit (a known issue)
+     - ``inv_aged`` of ``tb_l2tlb`` (no top-level test, listed)
+   * - ``c_prefetch_aged`` (kt_l2tlb)
+     - A prefetch lookup that has waited the age limit is granted over a
+       waiting demand lookup.
+     - ``prefetch_age`` of ``tb_l2tlb``
    * - ``c_search_in_apply`` (kt_l2tlb)
      - A lookup or install searches the superpage array while the clear of
        the apply in its entry cycle still waits.
@@ -913,8 +917,9 @@ the column names the test written for the case.
      - A descriptor read returns a set with V clear for its world.
      - ``ctx_not_permitted_cached`` of ``tb_ctx``
 
-``c_inv_aged`` is not reached since the L2's clear queue lets set reads and
-lookups enter in apply cycles, and it is listed in the known issues.
+No top-level test reaches ``c_inv_aged``, because the clear queue lets set
+reads and lookups enter in the cycles of an apply, so the point stays in the
+known-issues list for the instance under ``tb_top``.
 
 The random runs of ``tb_ring`` hit the points of ``kt_inv_ring`` in the
 four-node ring, and the directed cases below hit them in ``u_single``. They
