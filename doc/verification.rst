@@ -603,6 +603,9 @@ load average of about 30, so they are well above what an idle machine needs.
        An APB transfer completes at the port exactly when it completes at the
        register file, which sees a setup phase first. QACTIVE is high while
        anything arrives or a unit is busy, and the outputs rest in reset.
+       Before the proof, a structural check requires that each raw ring
+       level (``ring_in_req``, ``ring_out_ack``) reaches exactly one flop of
+       kt_power, the first of its synchronizer.
      - abc pdr, unbounded
      - proved
      - 4 s
@@ -618,6 +621,8 @@ load average of about 30, so they are well above what an idle machine needs.
      - 9 s
    * - ``kt_ring_link``, any clock ratio, settle of 15
      - ``data_stable``: data stable while req is high.
+       ``data_before_req``: data does not change at the edge where req
+       rises.
        ``taken_at_most_once``: the watched message is taken at most once.
        ``taken_before_ack``: the watched message, offered after the settle
        time, has been taken when the sender ends its handshake.
@@ -630,13 +635,13 @@ load average of about 30, so they are well above what an idle machine needs.
      - 16 s
    * - ``kt_ring_link_bounded``, at most two edges of either clock between
        two edges of the other, settle of 10
-     - The three handshake properties above
+     - ``data_before_req`` and the three handshake properties above
      - abc pdr, unbounded
      - proved
      - 55 s
    * - ``kt_ring_link_quarter``, at most four edges of either clock between
        two edges of the other, settle of 16
-     - The three handshake properties above
+     - ``data_before_req`` and the three handshake properties above
      - abc pdr, unbounded
      - proved
      - 54 s
@@ -670,7 +675,8 @@ In the link harnesses each node has its own clock, a free input. The proof
 flow maps every flip-flop to one of the solver's step that loads only while
 the clock input of its node is high (``dv/formal/kt_ring_link_ticks.v``), so
 each step is an edge of one clock, of both or of neither, and every ratio and
-phase is covered. We use this in place of ``multiclock on``, which samples
+phase is covered. The phase and marker bits of the data reach the receiver one
+sender edge after the rest, as late as the link rule allows. We use this in place of ``multiclock on``, which samples
 every flip-flop and clock once more, because with it the bounded proof was
 still open after 900 s. Each reset is free and synchronous to its own clock,
 and each node counts its own settle as the ring node does, 15 cycles in
