@@ -785,7 +785,7 @@ and the reason, for example
 
 .. code-block:: text
 
-   cover kt_l2tlb_arb_sva.c_inv_aged an invalidation set read granted while a demand lookup waits; ...
+   cover kt_l2tlb_sva.c_clear_queue_full two superpage clears waiting at once ...; ...
 
 An entry excuses a miss of its point in every instance of its checker. It
 fails the stage when every instance hits the point, so that the entry must
@@ -859,7 +859,7 @@ the column names the test written for the case.
    * - ``c_inv_aged`` (kt_l2tlb)
      - An address invalidation read is granted over a waiting
        demand lookup.
-     - ``inv_aged`` of ``tb_l2tlb`` (no top-level test, listed)
+     - ``inv_aged`` of ``tb_l2tlb``, and the top-level random tests
    * - ``c_prefetch_aged`` (kt_l2tlb)
      - A prefetch lookup that has waited the age limit is granted over a
        waiting demand lookup.
@@ -923,9 +923,8 @@ the column names the test written for the case.
      - A descriptor read returns a set with V clear for its world.
      - ``ctx_not_permitted_cached`` of ``tb_ctx``
 
-No top-level test reaches ``c_inv_aged``, because the clear queue lets set
-reads and lookups enter in the cycles of an apply, so the point stays in the
-known-issues list for the instance under ``tb_top``.
+No top-level test reaches ``c_clear_queue_full``, so the point is listed in
+the known issues for the instance under ``tb_top``.
 
 The random runs of ``tb_ring`` hit the points of ``kt_inv_ring`` in the
 four-node ring, and the directed cases below hit them in ``u_single``. They

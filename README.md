@@ -520,10 +520,9 @@ Tests and proofs
   The kt_power proof leaves the units' idle inputs free, so that the
   instance stays idle while stopped rests on the closed ports and on ring
   neighbours that raise ack only in answer to req.
-- `c_inv_aged` of the L2 arbiter's checker (an invalidation set read
-  granted while a demand lookup waits) is reached by `tb_l2tlb` (inv_aged)
-  but by no top-level test, because the clear queue lets set reads and
-  lookups enter in the cycles of an apply. It is listed for `make coverage`.
+- `c_clear_queue_full` of the L2 checker (two superpage clears waiting at
+  once) is reached by `tb_l2tlb` (apply_hit_latency) but by no top-level
+  test, and it is listed for `make coverage`.
 - `miss_write_progress` does not reproduce the 35,000-cycle wait of a write
   behind steady read misses that the walker-order fault gave (its worst on
   the old RTL was about 10,000 to 19,000 cycles, under its 20,000-cycle
