@@ -544,14 +544,16 @@ Tests and proofs
   equivalent by eqy (`dv/mutants/prove.sh`). m11 left the table when the
   walk caches were rewritten, and m02 when the micro-TLB's searches became
   one, and m31 and m32 were drawn in their places.
-- On the reduced-size build syncs did not complete under client traffic
-  (`rand_inv_sync` seeds 31 and 32, `qch_random`, and so `ring_clock_quarter`
-  and `ring_clock_triple`). A next-page prefetch of a left epoch waited
-  behind retries for as long as every pending tag stayed full, and the drain
-  of its epoch waited with it. The port now drops such a prefetch
-  (`prefetch_left_epoch` of `tb_utlb`, which shows the fault at full size
-  too). The top-level suite has not been rerun on the reduced-size build
-  with this fix.
+- On the reduced-size build syncs do not complete while client traffic
+  goes on. On this release's RTL, 15 of the 16 runs of `rand_inv_sync`,
+  `qch_random`, `ring_clock_quarter`, `ring_clock_triple`,
+  `reset_neighbour_links` and `qch_stop_ring_traffic` fail on it (a sync of
+  the first round does not complete, a neighbour's RESET does not come back,
+  or no stop is ended by a ring req), as 16 of 92 runs did before this
+  release's fair picks and prefetch ages. The instance holds a forwarded SYNC
+  for a median of 13,586 cycles there against 28 at full size, so the work of
+  a left epoch stays open under traffic at the reduced sizes. Which unit
+  holds it is not found. This run is part of `make regress`, outside CI.
 - `make model` took 384 s for the ring model, past the five minutes we aim
   for. Only the link model was rerun on this release, after the sender's
   load and req became separate steps. The ring model
