@@ -426,7 +426,11 @@ task automatic power_ring_clock_reset(real ratio);
                    cycle, ring.origin_of(node), length, phase);
           ring.reset_neighbour(node, length);
           neighbour_resets++;
-          power_wait_neighbour(node);
+
+          // The RESET passes the instance on its way round, behind every SYNC that the instance
+          // holds for its drain. Under this traffic a drain can take over 10,000 cycles, so the
+          // round trip is allowed 200,000 as in reset_neighbour_links.
+          power_wait_neighbour(node, 200000);
           power_ring_reset_status(node);
         end
       end

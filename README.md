@@ -494,7 +494,13 @@ Tests and proofs
   handshake a reset had cut short to the null after the reset (design review
   DR-45). The model is fixed and both tests pass, but the old run of seed 1009
   was not repeated on its build, so this is the likely cause rather than a
-  proven one.
+  proven one. After the merge with the L2 and micro-TLB changes the same seed
+  failed on the test's own wait of 20,000 cycles for the ring_out
+  neighbour's RESET. The RESET was not lost. It reached the instance behind
+  three SYNCs of that neighbour held for drains of about 9,200, 8,300 and
+  2,500 cycles, 65 cycles after the wait had ended. The neighbour resets of
+  `ring_clock_quarter` and `ring_clock_triple` are now allowed 200,000
+  cycles, as in `reset_neighbour_links`.
 - A ring neighbour outside the `RING_SETTLE` rule (a slower clock than the
   setting covers, or an ack later than its reaction time A allows) is not
   supported. Its late ack after our reset can end our null and lose the next
