@@ -494,13 +494,7 @@ Tests and proofs
   handshake a reset had cut short to the null after the reset (design review
   DR-45). The model is fixed and both tests pass, but the old run of seed 1009
   was not repeated on its build, so this is the likely cause rather than a
-  proven one. After the merge with the L2 and micro-TLB changes the same seed
-  failed on the test's own wait of 20,000 cycles for the ring_out
-  neighbour's RESET. The RESET was not lost. It reached the instance behind
-  three SYNCs of that neighbour held for drains of about 9,200, 8,300 and
-  2,500 cycles, 65 cycles after the wait had ended. The neighbour resets of
-  `ring_clock_quarter` and `ring_clock_triple` are now allowed 200,000
-  cycles, as in `reset_neighbour_links`.
+  proven one.
 - A ring neighbour outside the `RING_SETTLE` rule (a slower clock than the
   setting covers, or an ack later than its reaction time A allows) is not
   supported. Its late ack after our reset can end our null and lose the next
@@ -595,7 +589,12 @@ Design
 - A node whose only waiting local message is a RESET or a message to send
   again gets no turn, so its wait has no bound under saturating traffic
   (design review DR-33). A reset neighbour's RESET also waits behind SYNCs
-  held for their drains, up to 34,593 cycles in `reset_neighbour_links`.
+  held for their drains, up to 34,593 cycles in `reset_neighbour_links`. In
+  `ring_clock_triple` seed 1009 three SYNCs ahead of a neighbour's RESET are
+  held for about 9,200, 8,300 and 2,500 cycles, each drain ending a few
+  cycles after the last older client request completes under 50 to 400
+  cycles of memory latency. The ring tests allow a neighbour's RESET 200,000
+  cycles to come back, a test budget and not a figure of the specification.
 - A request that fails its access check on a cached or fresh entry is
   re-walked every time, because faults are not cached.
 - With 4 KiB pages at both stages the walker, not the micro-TLB, bounds the
