@@ -195,9 +195,12 @@ task automatic test_reset_instance_all();
     end
   join_none
   ring.inject_sync(2, uid);
-  repeat (20) @(posedge clk);
-  reset_leave();
+  repeat (19) @(posedge clk);
+
+  // The model loads its data a cycle before it raises req, so we release it in the last cycle of
+  // the reset to have req up in the first cycle after it
   #1 ring.hold(1'b0);
+  reset_leave();
   @(posedge clk);
   #1;
   if (!rst_n) fail("test: reset had not ended where the first cycle was expected");
