@@ -83,14 +83,19 @@ stages run side by side: the test build starts first, lint, elaboration and
 the proofs run beside it, and the mutants run at the lowest priority on
 copies that share a compiler cache. `make ci` prints the time of each stage,
 and `make test` the slowest runs. A clean run of `bash .ci/run` on this
-release, from a fresh clone with an empty HOME, took 39 minutes and passed:
-234 passed, 0 failed, with `raster_trace` failing as a listed known issue,
-14 of 15 proofs proved with `kt_ring_link` failing as listed, and mutants 26
-killed, 2 proved equivalent and 2 waived. Its stages took 1,292 s (tests),
-2,285 s (mutants, beside the tests), 346 s (elaboration), 215 s (proofs) and
-154 s (lint). A layout run with 4 threads shared the machine throughout
-(load average 10 to 15), so this is not the idle figure of half an hour that
-we aim for. The previous release's run on an idle machine took 24 minutes.
+release's RTL, from a fresh clone with an empty HOME, took 53 minutes on a
+shared 8-core machine (load average 10 to 25, with a synthesis and other
+builds beside it). Lint and elaboration were clean, 14 of 15 proofs proved
+with `kt_ring_link` failing only its listed properties, and the mutants gave
+26 killed, 2 proved equivalent and 2 waived. The tests gave 245 passed and 4
+failed, and coverage failed on a cover point that its list did not name.
+The test changes and known-issue entries that followed (the last cycle of
+reset in `reset_instance_all`, the wait for a neighbour's RESET in the ring
+clock tests, the two Q-Channel runs and `c_clear_queue_full` listed) were
+checked by `make test` and `make coverage` on a fresh clone of the final
+tree, not by a second whole CI run. The stages took 936 s (tests), 2,850 s
+(mutants, beside the tests, which end the run), 268 s (proofs), 239 s
+(elaboration), 118 s (lint) and 11 s (coverage).
 
 ## Measured results
 
@@ -119,8 +124,8 @@ we aim for. The previous release's run on an idle machine took 24 minutes.
 | Clock on ASAP7, slow corner, before placement | 425 MHz | met, worst slack +323.4 ps, on the RTL before this release's changes (see Synthesis) | `make synth` |
 | Clock on ASAP7 after routing, slow and fast corner, setup and hold | 425 MHz, no negative slack | met in kt_regs, kt_power and kt_fault, worst slack +3.2 ps (setup, kt_power, WC), other units not yet laid out (see Layout) | `make pnr` |
 | Cells of the full-size design, with the way macros | none | 601,397 and 8 `fakeram7_128x64`, on the RTL before this release's changes | `make synth` |
-| Line, branch and cover-point coverage of the RTL | 90% of lines and branches, every cover point | lines 100.0% (1,543 of 1,543), branches 96.4% (4,716 of 4,892), cover points 131 of 132, missed (see known issues) | `make coverage` |
-| SymbiYosys proofs of the queues, drains, fault writer, Q-Channel, ring table, ring link and L2 superpage clear queue | pass | 14 of 15 harnesses proved, the command queues also at the reduced size and the link at clock ratios up to 2 and up to 4; `kt_ring_link` proves data stability and at most one take, and fails its two listed handshake properties with free clock ratios (see known issues) | `make formal` |
+| Line, branch and cover-point coverage of the RTL | 90% of lines and branches, every cover point | lines 99.9% (1,564 of 1,566), branches 96.7% (4,794 of 4,960), cover points 133 of 134 in every instance, the miss listed (see known issues) | `make coverage` |
+| SymbiYosys proofs of the queues, drains, fault writer, Q-Channel, ring table, ring link and L2 superpage clear queue | pass | 14 of 15 harnesses proved, with the structural check of kt_power's one ring sample, the command queues also at the reduced size and the link at clock ratios up to 2 and up to 4; `kt_ring_link` proves data stability and at most one take, and fails its two listed handshake properties with free clock ratios (see known issues) | `make formal` |
 | Seed sweep of the ring tests, seeds from 1001 | every seed passes, 25 seeds per test | Without the ring changes of this release: `ring_clock_triple` 1001 to 1026 failed on 1020 and 1024 (the ring model's double delivery, DR-45), `reset_neighbour_links` 1001 to 1020 and `ring_clock_quarter` 1001 to 1019 passed. With the ring sender and most of the model fix: `ring_clock_triple` 1001 to 1012 and 1041 to 1050, `reset_neighbour_links` 1001 to 1013 and `ring_clock_quarter` 1001 to 1012 passed. The other ring tests were not swept on this release, and these were runs of `scripts/regress.sh` and `scripts/run_tests.sh`, not one `make regress` | `make regress` |
 | Ring, link, turn and pipeline models | pass | pass, 7,640,144, 1,936, 4,290,761 and 51,164 states, in 384, 0, 98 and 84 s. Only the link model was rerun on this release | `make model` |
 
