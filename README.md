@@ -83,7 +83,7 @@ stages run side by side: the test build starts first, lint, elaboration and
 the proofs run beside it, and the mutants run at the lowest priority on
 copies that share a compiler cache. `make ci` prints the time of each stage,
 and `make test` the slowest runs. A clean run of `bash .ci/run` on this
-release's RTL, from a fresh clone with an empty HOME, took 53 minutes on a
+release's RTL, from a fresh clone with an empty HOME, took 48 minutes on a
 shared 8-core machine (load average 10 to 25, with a synthesis and other
 builds beside it). Lint and elaboration were clean, 14 of 15 proofs proved
 with `kt_ring_link` failing only its listed properties, and the mutants gave
