@@ -963,10 +963,10 @@ instance, which ``ring_older_reset`` makes, and ``c_command_yields`` needs a
 hungry neighbour. The model nodes of ``ring_model_hungry`` follow
 ``turn_rule``, so they become hungry and the instance must yield to them.
 
-The clean CI run of this release (``bash .ci/run``, whose ``make coverage``
-read the data of the full ``make test``) reported 131 of 132 cover points,
-100.0% of lines (1,543 of 1,543) and 96.4% of branches (4,716 of 4,892). The
-one miss was ``c_inv_aged``.
+``make coverage`` after the full ``make test`` of this release, on a fresh
+clone, reported 133 of 134 cover points in every instance, 99.9% of lines
+(1,564 of 1,566) and 96.7% of branches (4,794 of 4,960). The one miss is
+``c_clear_queue_full`` of the L2 under ``tb_top``, which is listed.
 
 Mutants
 -------

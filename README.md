@@ -92,8 +92,11 @@ failed, and coverage failed on a cover point that its list did not name.
 The test changes and known-issue entries that followed (the last cycle of
 reset in `reset_instance_all`, the wait for a neighbour's RESET in the ring
 clock tests, the two Q-Channel runs and `c_clear_queue_full` listed) were
-checked by `make test` and `make coverage` on a fresh clone of the final
-tree, not by a second whole CI run. The stages took 936 s (tests), 2,850 s
+checked by `make lint-format`, `make test` and `make coverage` on a fresh
+clone of the final tree (247 passed, 0 failed, with `raster_trace`'s stall
+figure, `ring_clock_late_ack_outside` seed 45, `qch_random` seed 40 and
+`qch_stop_ring_traffic` seed 1025 failing as listed), not by a second whole
+CI run. The stages took 936 s (tests), 2,850 s
 (mutants, beside the tests, which end the run), 268 s (proofs), 239 s
 (elaboration), 118 s (lint) and 11 s (coverage).
 
