@@ -125,7 +125,7 @@ CI run. The stages took 936 s (tests), 2,850 s
 | Four first translations of uncached streams on four ports, stages off, 250-cycle memory | within L + 32 cycles | 277 cycles, bound 283 (L = 251) | `make test` (desc_overlap) |
 | Secure-world flush with both queues full and ring traffic, normal entries kept | within 32 cycles | no secure entry used by the earliest probe, 2 cycles after the write, and no normal entry lost | `make test` (secure_flush_target, dr13_queued_flush, dr21_flush_stopped_ring) |
 | Clock on ASAP7, slow corner, before placement | 425 MHz | met, worst slack +323.4 ps, on the RTL before this release's changes (see Synthesis) | `make synth` |
-| Clock on ASAP7 after routing, slow and fast corner, setup and hold | 425 MHz, no negative slack | met in kt_regs, kt_power and kt_fault, worst slack +3.2 ps (setup, kt_power, WC), other units not yet laid out (see Layout) | `make pnr` |
+| Clock on ASAP7 after routing, slow and fast corner, setup and hold | 425 MHz, no negative slack | met in kt_regs, kt_power, kt_fault and kt_inv_node, worst slack +3.2 ps (setup, kt_power, WC), other units not yet laid out (see Layout) | `make pnr` |
 | Cells of the full-size design, with the way macros | none | 601,397 and 8 `fakeram7_128x64`, on the RTL before this release's changes | `make synth` |
 | Line, branch and cover-point coverage of the RTL | 90% of lines and branches, every cover point | lines 99.9% (1,564 of 1,566), branches 96.7% (4,794 of 4,960), cover points 133 of 134 in every instance, the miss listed (see known issues) | `make coverage` |
 | SymbiYosys proofs of the queues, drains, fault writer, Q-Channel, ring table, ring link and L2 superpage clear queue | pass | 14 of 15 harnesses proved, with the structural check of kt_power's one ring sample, the command queues also at the reduced size and the link at clock ratios up to 2 and up to 4; `kt_ring_link` proves data stability and at most one take, and fails its two listed handshake properties with free clock ratios (see known issues) | `make formal` |
@@ -254,13 +254,16 @@ clock latency at its seven gated-clock outputs.
 | kt_regs | full | 3,081 | 390.9 µm² | 44.2% | 0 | 0 | +158.7 / 0.0 ps | +5.3 / 0.0 ps | +310.5 / 0.0 ps | +22.0 / 0.0 ps | 20.9 / 11.6 ps | `make pnr PNR_TOP=kt_regs` |
 | kt_power | full | 224 | 24.2 µm² | 52.2% | 0 | 0 | +3.2 / 0.0 ps | +89.4 / 0.0 ps | +79.0 / 0.0 ps | +48.0 / 0.0 ps | 36.1 / 15.9 ps | `make pnr PNR_TOP=kt_power` |
 | kt_fault | full | 10,570 | 1,448.0 µm² | 43.2% | 0 | 0 | +12.9 / 0.0 ps | +51.0 / 0.0 ps | +51.7 / 0.0 ps | +43.1 / 0.0 ps | 20.9 / 12.1 ps | `make pnr PNR_TOP=kt_fault` |
+| kt_inv_node | full | 12,980 | 1,819.1 µm² | 38.9% | 0 | 0 | +15.0 / 0.0 ps | +65.2 / 0.0 ps | +69.6 / 0.0 ps | +40.1 / 0.0 ps | 19.7 / 13.2 ps | `make pnr PNR_TOP=kt_inv_node` |
 
 Cells are the standard cells of the final layout without fill, and area and
 utilization are theirs in the core. Each run above passed every check of
 `scripts/pnr_report.py`. The kt_regs run took 50 minutes on an 8-core machine
 that several other builds were sharing, 34 of them in detailed routing,
 kt_power took 17 minutes with 2 threads, and kt_fault 95 minutes at a load average of 22 to
-37, 69 of them in detailed routing.
+37, 69 of them in detailed routing. kt_inv_node took 49 minutes with 2
+threads, 37 of them in detailed routing, at a load average of 10 to 29 after
+its first few minutes.
 
 kt_regs was laid out before the budgets counted from the clock at a flop of
 the unit (see Port budgets), with every port delay counted from the clock
@@ -281,6 +284,18 @@ laid out. Its worst setup path is the reset feed-through from `rst_n` to
 `idle` (+12.9 ps at WC), which uses 72.1 ps of the 85 ps that the two port
 budgets leave it. `make budgets` does not time `rst_n`, so that pair of
 budgets was not derived from a timed path.
+
+kt_inv_node was laid out on this release's RTL with the budgets of
+`syn/constraints.sdc`, which come from the failing `make budgets` run (see
+Port budgets). Neither clock-tree synthesis nor the repair after global
+routing found a setup or hold violation to fix. Its worst setup path is the
+reset feed-through from `rst_n` to `ctx.apply` (+15.0 ps at WC, +5.9 ps in the
+global-routing estimate), which uses 109.0 ps of the 124 ps that the two port
+budgets leave it. The worst flop-to-flop setup slack is +810.7 ps at WC,
+from kt_inv's command input register to an entry of the first bank's queue,
+and the worst hold slack is +40.1 ps at BC, from the ring node's slot table
+to its output data register. The unit has no clock gate, so the report has
+no enable check for it.
 
 The first kt_ctx run stopped at pin placement. kt_ctx sends its 16-entry
 descriptor table (3,184 bits) to each of the four ports, so the unit alone
@@ -637,17 +652,21 @@ Area, synthesis and layout
   tried.
 - kt_l2tlb and kt_ptw with kt_pwc were cut by 20% and 13% in unit runs (see
   the Area parts of "Misses" and "Walks" in the Keene-TLB architecture).
-- `make pnr` has passed for kt_regs, kt_power and kt_fault. kt_regs was
-  laid out with the budgets from before they counted from a flop's clock,
-  and kt_fault before its full-flag change. kt_power's layout has +3.2 ps of
-  setup slack at WC, on its own RTL of this release. The kt_ctx layout
+- `make pnr` has passed for kt_regs, kt_power, kt_fault and kt_inv_node.
+  kt_regs was laid out with the budgets from before they counted from a
+  flop's clock, and kt_fault before its full-flag change. kt_power's layout
+  has +3.2 ps of setup slack at WC, on its own RTL of this release. The kt_ctx layout
   fits its pins and routes globally without overflow, but its detailed
   routing had not ended after more than two hours (12,891 violations after
   the first iteration). Its best figures are the global-routing estimates,
   +19.5 ps of setup slack at WC and +52.6 ps of hold slack at BC. kt_inv
-  with its ring node has not been laid out, and no layout has used the
-  budgets of this release. kt_utlb, kt_l2tlb and kt_ptw have not been laid
-  out, because each is past what one layout run can take at full size.
+  with its ring node (kt_inv_node) was laid out on this release's RTL, and
+  it is the only layout with this release's budgets. Those are the budgets
+  of `syn/constraints.sdc` as they stand, from the failing `make budgets`
+  run below. Its worst setup slack is +15.0 ps at WC, on the reset
+  feed-through from `rst_n` to `ctx.apply`, which the two budgets leave
+  124 ps. kt_utlb, kt_l2tlb and kt_ptw have not been laid out, because each
+  is past what one layout run can take at full size.
 - `make budgets` fails. 31 port groups on paths from `rst_n` (13 in
   kt_l2tlb, 7 in kt_utlb, 5 in kt_ctx, 3 in kt_inv_node, 2 in kt_power, 1 in
   kt_ptw) leave less than the 150 ps wire margin when the reset arrives at
