@@ -263,6 +263,15 @@ and read stages carry at most two tags, so only the two-entry table of the
 gate-level build can run out. There an install that finds no free tag waits,
 and no lookup enters until one of the two leaves.
 
+The request valids of the ports arrive late in the arbitration cycle, so
+nothing after the grant may wait for a context compare. The context table
+compares the context of every port's request and of the install at the head
+of the install queue while the arbiter decides, and the grant only selects one
+of these results. The tag for an allocation is chosen from flop state alone,
+so a granted install only enables the write. The apply also arrives late, and
+it enters the stale marks of the fill and of the walk request in their last
+gate.
+
 Area
 ~~~~
 
@@ -270,7 +279,8 @@ Most of the L2's area is flop state and searches that must run in parallel.
 Figures are ASAP7 cells from ``make synth SYNTH_TOP=kt_l2tlb``, which keeps
 the metadata, the superpage array and the context table as modules of their
 own. The total counts each way macro as one cell. The unit meets 425 MHz
-with a worst slack of +238.1 ps (+799.5 ps from flop to flop).
+with a worst slack of +63.3 ps at the output of the fill stale mark, and
++911.3 ps from flop to flop.
 
 ================  =======  =======  ======  ==========================================
 Module            Before   After    Flops   Contents
@@ -299,6 +309,13 @@ match-stage operation register into the context table in both, at +799.5 ps
 before and +775.4 ps after. ``search_free`` has a flop of its own for this.
 Derived from ``clear_turn``, which selects the compare operand of all 64
 entries, it started a path of 36 logic levels at +638.4 ps in an earlier run.
+
+The context lookups ahead of the grant were synthesized with the same target
+and compared with a run of the RTL before them, which missed 425 MHz by
+285.6 ps on the path from ``ports[0].req_valid`` through the arbiter and the
+context compare to the tag allocation. kt_l2tlb_ctx grew from 4,453 to 8,345
+cells, because it compares five contexts in place of one, and the unit grew
+from 105,092 to 108,858 cells.
 
 The match stage reads only the set it needs, 23 bits through a 256-way
 select. Entries hold no world or global bit, because the tag's context holds

@@ -56,6 +56,7 @@ module kt_l2tlb
 
   logic apply;
   inv_cmd_t cmd;
+  logic [NUM_WORLDS-1:0] cmd_world;
   logic [NUM_WORLDS-1:0] apply_world;
   logic apply_address;
 
@@ -66,7 +67,8 @@ module kt_l2tlb
   // Every carrier of the command's world turns stale, whatever the operation
   always_comb begin
     for (int world = 0; world < NUM_WORLDS; world++) begin
-      apply_world[world] = apply && (cmd.op == CMD_INV_ALL || cmd.world == 1'(world));
+      cmd_world[world]   = cmd.op == CMD_INV_ALL || cmd.world == 1'(world);
+      apply_world[world] = apply && cmd_world[world];
     end
   end
 
@@ -189,10 +191,13 @@ module kt_l2tlb
 
   // The walk takes the lookup's stale mark as it stands when the walker accepts it. A stale
   // lookup may carry a descriptor set from before the invalidation, and a walk from its old
-  // roots must not fill the walk caches.
+  // roots must not fill the walk caches. The apply arrives late in the cycle, so it joins
+  // the head's own mark in the last gate and skips the reset gate of apply, which the mark
+  // does not need because it counts only with the request valid.
   always_comb begin
     walk.req = miss_head;
-    walk.req.req.stale = stale_now[miss_head.port][miss_head.req.tag];
+    walk.req.req.stale = request_stale[miss_head.port][miss_head.req.tag]
+        || (inv.apply && cmd_world[request_world[miss_head.port][miss_head.req.tag]]);
   end
 
   assign walk.req_valid = walk_req_valid;
@@ -285,6 +290,11 @@ module kt_l2tlb
   logic a_search;
   op_t a_op;
   ctx_t a_ctx;
+  ctx_t port_ctx[NUM_PORTS];
+  logic [NUM_PORTS-1:0] port_ctx_hit;
+  logic [NUM_PORTS-1:0][L2_CTX_TAG_WIDTH-1:0] port_ctx_tag;
+  logic install_ctx_hit;
+  logic [L2_CTX_TAG_WIDTH-1:0] install_ctx_tag;
   logic ctx_hit;
   logic [L2_CTX_TAG_WIDTH-1:0] ctx_tag;
   logic allocate;
@@ -361,11 +371,25 @@ module kt_l2tlb
   always_comb begin
     a_ctx = install_head.rsp.entry.ctx;
     for (int port = 0; port < NUM_PORTS; port++) begin
+      port_ctx[port] = port_req[port].ctx;
       if (grant_lookup[port]) a_ctx = port_req[port].ctx;
     end
   end
 
-  // Context tag
+  // Context tag. The port request valids arrive late in the cycle, so the table looks up
+  // the context of every port and of the install ahead of the grant, which only selects.
+  always_comb begin
+    ctx_hit = install_ctx_hit;
+    ctx_tag = install_ctx_tag;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (grant_lookup[port]) begin
+        ctx_hit = port_ctx_hit[port];
+        ctx_tag = port_ctx_tag[port];
+      end
+    end
+  end
+
+  // Tags in flight
   always_comb begin
     for (int entry = 0; entry < L2_CTX_ENTRIES; entry++) begin
       in_use[entry] = (m_valid && m_op.tag_valid && m_op.tag == L2_CTX_TAG_WIDTH'(entry))
@@ -379,7 +403,7 @@ module kt_l2tlb
   assign tag_spare = L2_CTX_ENTRIES > 2 || !(&in_use);
   assign tag_wait  = install_waiting && install_sram && !tag_spare;
 
-  assign allocate  = grant_install && install_sram && !ctx_hit;
+  assign allocate  = grant_install && install_sram && !install_ctx_hit;
 
   always_comb begin
     a_op = '0;
@@ -410,9 +434,12 @@ module kt_l2tlb
   kt_l2tlb_ctx u_ctx (
       .clk(clk),
       .rst_n(rst_n),
-      .lookup_ctx(a_ctx),
-      .lookup_hit(ctx_hit),
-      .lookup_tag(ctx_tag),
+      .port_ctx(port_ctx),
+      .port_hit(port_ctx_hit),
+      .port_tag(port_ctx_tag),
+      .install_ctx(install_head.rsp.entry.ctx),
+      .install_hit(install_ctx_hit),
+      .install_tag(install_ctx_tag),
       .allocate(allocate),
       .in_use(in_use),
       .allocate_tag(allocate_tag),
@@ -735,12 +762,14 @@ module kt_l2tlb
     fill_epoch_q <= answer_epoch;
   end
 
-  // A command applied in the fill cycle still marks the fill
+  // A command applied in the fill cycle still marks the fill. As for the walk request, the
+  // apply joins last and without its reset gate, because the mark counts only with the
+  // fill valid.
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_fill_valid[port] = rst_n && fill_valid_q[port];
       port_fill[port].tag   = fill_tag_q[port];
-      port_fill[port].stale = fill_stale_q[port] || apply_world[fill_world_q[port]];
+      port_fill[port].stale = fill_stale_q[port] || (inv.apply && cmd_world[fill_world_q[port]]);
       port_fill[port].entry = fill_entry_q;
       port_fill[port].fault = fill_fault_q;
     end

@@ -5,10 +5,13 @@ module kt_l2tlb_ctx
     input logic clk,
     input logic rst_n,
 
-    // Arbitration stage lookup
-    input ctx_t lookup_ctx,
-    output logic lookup_hit,
-    output logic [L2_CTX_TAG_WIDTH-1:0] lookup_tag,
+    // Arbitration stage lookups, one per port and one for the install at the queue head
+    input ctx_t port_ctx[NUM_PORTS],
+    output logic [NUM_PORTS-1:0] port_hit,
+    output logic [NUM_PORTS-1:0][L2_CTX_TAG_WIDTH-1:0] port_tag,
+    input ctx_t install_ctx,
+    output logic install_hit,
+    output logic [L2_CTX_TAG_WIDTH-1:0] install_tag,
 
     // Allocation for an install whose context has no tag. Tags carried by the match
     // and read stages are never chosen, so no lookup in flight can see a reused tag. The
@@ -37,7 +40,6 @@ module kt_l2tlb_ctx
   ctx_t contexts[L2_CTX_ENTRIES];
   logic [L2_CTX_TAG_WIDTH-1:0] pointer;
 
-  logic [L2_CTX_ENTRIES-1:0] match;
   logic [L2_CTX_ENTRIES-1:0] empty;
   logic [L2_CTX_ENTRIES-1:0] free;
   logic [L2_CTX_ENTRIES-1:0] spare;
@@ -46,15 +48,22 @@ module kt_l2tlb_ctx
 
   assign unused_cmd_fields = {cmd.vpn, cmd.sid};
 
-  // Lookup
+  // Lookups
   always_comb begin
-    lookup_hit = 1'b0;
-    lookup_tag = '0;
+    port_hit = '0;
+    port_tag = '0;
+    install_hit = 1'b0;
+    install_tag = '0;
     for (int entry = 0; entry < L2_CTX_ENTRIES; entry++) begin
-      match[entry] = valid[entry] && contexts[entry] == lookup_ctx;
-      if (match[entry]) begin
-        lookup_hit = 1'b1;
-        lookup_tag = L2_CTX_TAG_WIDTH'(entry);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (valid[entry] && contexts[entry] == port_ctx[port]) begin
+          port_hit[port] = 1'b1;
+          port_tag[port] = L2_CTX_TAG_WIDTH'(entry);
+        end
+      end
+      if (valid[entry] && contexts[entry] == install_ctx) begin
+        install_hit = 1'b1;
+        install_tag = L2_CTX_TAG_WIDTH'(entry);
       end
     end
   end
@@ -143,6 +152,6 @@ module kt_l2tlb_ctx
   end
 
   always_ff @(posedge clk) begin
-    if (allocate) contexts[allocate_tag] <= lookup_ctx;
+    if (allocate) contexts[allocate_tag] <= install_ctx;
   end
 endmodule
