@@ -310,12 +310,9 @@ before and +775.4 ps after. ``search_free`` has a flop of its own for this.
 Derived from ``clear_turn``, which selects the compare operand of all 64
 entries, it started a path of 36 logic levels at +638.4 ps in an earlier run.
 
-The context lookups ahead of the grant were synthesized with the same target
-and compared with a run of the RTL before them, which missed 425 MHz by
-285.6 ps on the path from ``ports[0].req_valid`` through the arbiter and the
-context compare to the tag allocation. kt_l2tlb_ctx grew from 4,453 to 8,345
-cells, because it compares five contexts in place of one, and the unit grew
-from 105,092 to 108,858 cells.
+The context table compares five contexts in every cycle (one per port and
+the install), so kt_l2tlb_ctx now has 8,345 cells in the same unit run, and the unit
+108,858 (the table gives the figures of the area cut).
 
 The match stage reads only the set it needs, 23 bits through a 256-way
 select. Entries hold no world or global bit, because the tag's context holds
