@@ -311,8 +311,8 @@ Derived from ``clear_turn``, which selects the compare operand of all 64
 entries, it started a path of 36 logic levels at +638.4 ps in an earlier run.
 
 The context table compares five contexts in every cycle (one per port and
-the install), so kt_l2tlb_ctx now has 8,345 cells in the same unit run, and the unit
-108,858 (the table gives the figures of the area cut).
+the install). In the same unit run kt_l2tlb_ctx has 8,345 cells and the
+unit 108,858, against the figures of the area cut in the table.
 
 The match stage reads only the set it needs, 23 bits through a 256-way
 select. Entries hold no world or global bit, because the tag's context holds
