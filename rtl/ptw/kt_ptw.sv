@@ -96,12 +96,12 @@ module kt_ptw
   // the lowest free slot
   walk_req_t request;
   logic [WALK_SLOTS-1:0] attach_match;
+  logic [WALK_SLOTS-1:0] join_select;
   logic attach;
-  logic [WALK_SLOT_WIDTH-1:0] attach_slot;
   logic [WALK_SLOT_WIDTH-1:0] walk_free_slot;
   logic any_free;
   logic walk_start;
-  logic walk_join;
+  logic fill_free;
   logic start_stale;
   slot_info_t new_walk;
 
@@ -116,14 +116,29 @@ module kt_ptw
     end
   end
 
+  // Lowest matching slot, one-hot
+  always_comb begin
+    logic lower_match;
+    lower_match = 1'b0;
+    for (int slot = 0; slot < WALK_SLOTS; slot++) begin
+      join_select[slot] = walk.req_valid && !request.req.no_merge && attach_match[slot] &&
+          !lower_match;
+      lower_match = lower_match || attach_match[slot];
+    end
+  end
+
   assign attach = |attach_match && !request.req.no_merge;
-  assign attach_slot = lowest_set(attach_match);
   assign any_free = !(&slot_valid);
   assign walk_free_slot = lowest_set(~slot_valid);
 
   assign walk.req_ready = rst_n && (attach || any_free);
-  assign walk_start = walk.req_valid && walk.req_ready && !attach;
-  assign walk_join = walk.req_valid && walk.req_ready && attach;
+  assign walk_start = walk.req_valid && any_free && !attach;
+
+  // The lowest free slot takes every offered request, whether the request
+  // starts a walk there or attaches elsewhere. The attach compare settles late
+  // in the cycle, so it steers only the slot's valid bit and the join, and
+  // nothing reads the phase, stale bit or contents of a free slot.
+  assign fill_free = walk.req_valid && any_free;
 
   // A walk started in the cycle of an apply of its world is in flight at the
   // end of that cycle, so it starts stale. So does the walk of a stale lookup,
@@ -448,11 +463,11 @@ module kt_ptw
         if (r_walk && r_slot == WALK_SLOT_WIDTH'(slot)) slot_phase[slot] <= PHASE_PASS;
         if (answer && answer_slot == WALK_SLOT_WIDTH'(slot)) slot_valid[slot] <= 1'b0;
 
-        if (walk_start && walk_free_slot == WALK_SLOT_WIDTH'(slot)) begin
-          slot_valid[slot] <= 1'b1;
+        if (fill_free && walk_free_slot == WALK_SLOT_WIDTH'(slot)) begin
           slot_phase[slot] <= PHASE_PASS;
           slot_stale[slot] <= start_stale;
         end
+        if (walk_start && walk_free_slot == WALK_SLOT_WIDTH'(slot)) slot_valid[slot] <= 1'b1;
       end
     end
   end
@@ -460,18 +475,19 @@ module kt_ptw
   // Slot contents
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < WALK_SLOTS; slot++) begin
-      if (walk_start && walk_free_slot == WALK_SLOT_WIDTH'(slot)) begin
+      if (fill_free && walk_free_slot == WALK_SLOT_WIDTH'(slot)) begin
         slot_info[slot] <= new_walk;
         walk_state[slot].start <= 1'b1;
       end
 
-      // A demand joining a prefetch walk becomes its first demand requester
-      if (walk_join && attach_slot == WALK_SLOT_WIDTH'(slot)) begin
+      // A demand joining a prefetch walk becomes its first demand requester.
+      // The compare has matched its page, so only the page offset is written.
+      if (join_select[slot]) begin
         slot_info[slot].port_mask[request.port] <= 1'b1;
         slot_info[slot].tags[request.port] <= request.req.tag;
         if (slot_info[slot].speculative && !request.req.prefetch) begin
           slot_info[slot].speculative <= 1'b0;
-          slot_info[slot].addr <= request.req.addr;
+          slot_info[slot].addr[PAGE_SHIFT-1:0] <= request.req.addr[PAGE_SHIFT-1:0];
           slot_info[slot].access <= request.req.access;
           slot_info[slot].sid <= request.req.sid;
           slot_info[slot].port <= request.port;

@@ -43,5 +43,5 @@ bind kt_ptw kt_ptw_sva u_sva (
     .s2_install_slot(u_pipe.s2_install.slot),
     .s2_install_world(pwc_bus.s2_install.tag.world),
     .answer_slot(answer_slot),
-    .walk_join(walk_join)
+    .walk_join(|join_select)
 );
