@@ -474,8 +474,17 @@ Area
 
 The walker's area is mostly the two walk caches, and most of theirs is
 storage. Figures are ASAP7 cells from ``make synth SYNTH_TOP=kt_ptw``, which
-keeps kt_pwc and kt_ptw_pipe as modules of their own and meets 425 MHz with a
-worst slack of +482.0 ps (+1,278.9 ps from flop to flop).
+keeps kt_pwc and kt_ptw_pipe as modules of their own. With the port budgets
+of ``syn/constraints.sdc`` the unit meets 425 MHz in 68,543 cells, with a
+worst slack of +13.0 ps from ``walk.req`` through the attach compare to
+``walk.req_ready`` and +1,188.2 ps from flop to flop. The table gives the
+figures of the area cut.
+
+The attach compare of a new walk request against the eight slots settles
+late, because the request arrives at its budget from the L2. So the lowest
+free slot takes every offered request whether it starts a walk or attaches
+elsewhere, and the compare steers only that slot's valid bit, the join and
+``walk.req_ready``. Nothing reads a free slot.
 
 ==============  ======  ======  ======  ==================================================
 Module          Before  After   Flops   Contents
