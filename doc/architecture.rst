@@ -161,10 +161,13 @@ a cycle, so each lookup, install or invalidation set read granted ahead of a
 hit and each superpage clear that it waits for adds one more cycle, and an
 SRAM install in the hit's bank adds two. The budget of eight holds while
 these add at most two cycles, as for the second of a port's pair measured
-below. Four ports that miss in one cycle give 9 cycles for the last of them,
-one over the budget, and this case has not been measured. No lookup enters
-while the misses waiting for the walker and the lookups in the pipeline fill
-the four-entry miss queue.
+below. Four ports that miss in one cycle are granted in cycles 2 to 5, so the
+last of them is valid downstream in cycle 9, one over the budget. With one
+invalidation applying while they wait, the last takes 10 cycles, which
+matches one cycle of a superpage clear on the comparators.
+``l2_hit_four_ports`` of ``make test`` measures both, and the case is a known
+issue (design review DR-58). No lookup enters while the misses waiting for
+the walker and the lookups in the pipeline fill the four-entry miss queue.
 
 The arbiter grants one operation per cycle. Demand lookups of the four ports
 are served round-robin, and invalidation set reads, installs and prefetch
@@ -235,7 +238,12 @@ as long as they last, because each clear needs the comparators for a cycle.
 From our reading of kt_inv, it cannot keep that up for long, because flushes
 come from APB writes of at least two cycles each, and ring arrivals and local
 messages each need a four-phase handshake on a ring link. This rate limit has
-not been measured.
+not been measured. Two applies in consecutive cycles do occur at the top. A
+flush applies two cycles after its APB write, and a ring arrival that waited
+in the cycle that chose the flush applies in the cycle after it. The two
+clears then wait together behind a lookup that entered in the cycle of the
+first. ``inv_super_clear_pair`` of ``make test`` reaches this with normal
+flushes written back to back and a flooded ring.
 
 The L2 keeps a valid bit and a 4-bit context tag of every SRAM entry in
 flops. A 16-entry context table maps a full context to its tag, which makes

@@ -10,7 +10,8 @@ links and turns added DR-24 to DR-28, and the area cut of the L2 and the walk
 caches added DR-29. A review of the closure work added DR-30 to DR-40, the shared search of
 the micro-TLB added DR-41, and the budget, gate-level and seed runs that
 followed added DR-42 to DR-46. Verification of the closure work added DR-47
-to DR-52. The table keeps each
+to DR-52, and a top-level measurement of four ports missing together added
+DR-58. The table keeps each
 failing case, its severity, the fix now in the design and the test or run
 that covers it. "Not covered yet" means that the part is not built in this
 release, and the case is in the test plan for that part.
@@ -584,3 +585,14 @@ release, and the case is in the test plan for that part.
        cover point that is not listed.
      - ``make test`` and ``make coverage``, each checked with a planted
        failure
+   * - DR-58
+     - Ports 0 to 3 miss their micro-TLBs in the same cycle on pages held in
+       the L2. The arbiter grants one lookup a cycle, in cycles 2 to 5, so
+       the four requests are valid downstream 6, 7, 8 and 9 cycles after the
+       handshake, and the last misses the L2 hit budget of 8. With one
+       invalidation of another context applying during the lookups the last
+       takes 10 cycles, one more, which matches the cycle that a superpage
+       clear takes from the comparators.
+     - medium
+     - None in this release. The case is listed as a known issue.
+     - ``l2_hit_four_ports`` (top, measured, listed)

@@ -270,7 +270,7 @@ Test                         Stimulus and checks
                              use the new descriptor
 ===========================  ===============================================
 
-Two more tests sweep one event cycle by cycle against a request and repeat
+Three more tests sweep one event cycle by cycle against a request and repeat
 the whole scenario for every offset.
 
 =====================  =====================================================
@@ -295,17 +295,45 @@ Test                   Stimulus and checks
                        ``INV_S1_ADDR``, normal ``INV_VMID`` and
                        ``INV_WORLD``, and a ring ``INV_VMID`` of another
                        secure VMID) swept over the cycles around the
-                       lookup, and with both command queues kept full from
-                       the APB, first alone and then with the ring model
-                       flooding. Alone and with one command it must be at
-                       most 8 cycles. With the queues full only a
-                       1,000-cycle watchdog applies to each read, because
-                       the specification gives no figure there, and a read
-                       that walks instead of hitting is allowed
+                       lookup, and under floods of commands of other
+                       contexts: both command queues kept full from the
+                       APB, then the ring model flooding as well, then the
+                       ring flooding alone once the queues are empty. Every
+                       read that hits must be valid downstream within 8
+                       cycles. Under the floods a read may walk instead,
+                       and only a 1,000-cycle watchdog applies to it
+``l2_hit_four_ports``  Ports 0 to 3 miss their micro-TLBs in one cycle, each
+                       on a page that the next port has walked, on 4 KiB
+                       and on 2 MiB pages. The four handshakes must fall in
+                       one cycle and all four reads must hit the L2. The
+                       same trial then runs with the commands of
+                       ``l2_hit_under_inv`` swept around it and under its
+                       three floods. Every read that hits must be valid
+                       downstream within 8 cycles
 =====================  =====================================================
 
 A trial whose read walks instead of hitting gives no sample, and an offset
-of the window that no trial reached fails the test.
+of the window that no trial reached fails the test. ``l2_hit_four_ports``
+counts a read as a walk when the stage-1 leaf PTE of its page is read on the
+table port during the trial. Under the floods both tests read pages that
+were walked before the floods began, because a walk that meets an
+invalidation of its own world is installed nowhere. While the instance has
+local commands waiting, the ring model yields to its turns and the ring
+brings almost no arrivals, so the ring reaches its full rate only in the
+third flood, which fails unless the instance forwards a ring INV during it.
+
+``inv_super_clear_pair`` makes two superpage clears wait in the L2 at once.
+Secure reads of all four ports cycle over 36 2 MiB pages, more than a
+micro-TLB holds, so they miss and hit the superpage array in nearly every
+cycle. Meanwhile the normal bank writes 40 ``INV_WORLD`` commands back to
+back and the ring model floods, so flushes and ring arrivals apply in
+neighbouring cycles. Before the burst four secure pages and four normal pages
+change their tables. The secure ones are invalidated by ``INV_S1_ADDR``
+messages from another ring node and the normal ones by the flushes, and reads
+of them during the burst may use either mapping. After syncs of both banks,
+reads of the changed pages on every port must use the new tables. The test
+watches the L2 checker's clear queue (``u_l2tlb.u_sva.clear_count``) and
+fails unless it held two clears, repeating the burst up to four times.
 
 The hardest units also have testbenches of their own in ``dv/unit``. Every
 testbench runs with its bound checkers (``rtl/sva``) on, from random initial
@@ -781,7 +809,8 @@ the directed cases play, so the ring node's points count twice in
 
 A missed cover point fails the stage unless it is listed in
 ``dv/tests/known_issues.list`` as ``cover`` followed by the checker, the point
-and the reason, for example
+and the reason. The list names no cover point at present. An earlier release
+listed the L2 clear queue this way:
 
 .. code-block:: text
 
@@ -923,8 +952,9 @@ the column names the test written for the case.
      - A descriptor read returns a set with V clear for its world.
      - ``ctx_not_permitted_cached`` of ``tb_ctx``
 
-No top-level test reaches ``c_clear_queue_full``, so the point is listed in
-the known issues for the instance under ``tb_top``.
+Under ``tb_top``, ``c_clear_queue_full`` needs two clearing applies in
+consecutive cycles while a lookup holds the comparators, which
+``inv_super_clear_pair`` makes.
 
 The random runs of ``tb_ring`` hit the points of ``kt_inv_ring`` in the
 four-node ring, and the directed cases below hit them in ``u_single``. They
@@ -963,10 +993,11 @@ instance, which ``ring_older_reset`` makes, and ``c_command_yields`` needs a
 hungry neighbour. The model nodes of ``ring_model_hungry`` follow
 ``turn_rule``, so they become hungry and the instance must yield to them.
 
-``make coverage`` after the full ``make test`` of this release, on a fresh
-clone, reported 133 of 134 cover points in every instance, 99.9% of lines
-(1,564 of 1,566) and 96.7% of branches (4,794 of 4,960). The one miss is
-``c_clear_queue_full`` of the L2 under ``tb_top``, which is listed.
+``make coverage`` after a full ``make test`` of this release (248 passed, 0
+failed, with the five listed failures) reported 134 of 134 cover points in
+every instance, 99.9% of lines (1,564 of 1,566) and 96.7% of branches (4,796
+of 4,960). ``c_clear_queue_full`` was hit in 5 cycles under ``tb_top``, all of
+them in ``inv_super_clear_pair``.
 
 Mutants
 -------

@@ -1024,20 +1024,9 @@ task automatic hit_sample(inv_page_t page, int port, output int cycles, output l
   cycles = hit_latency(port);
 endtask
 
-// One trial with one invalidation. The command is written, or the ring message offered, about
-// offset cycles after the read is queued, and the offset actually seen is returned: from the
-// client handshake to the CMD_OP write, or to the instance's ack of the ring message.
-task automatic hit_trial(hit_inv_kind_e kind, int offset, output int seen, output int cycles);
-  inv_page_t page;
-  int port;
-  int unsigned tag;
-  int unsigned ticket;
-  int unsigned uid;
-  longint accepted;
-  bit world;
-  bit [3:0] opcode;
-
-  hit_next(page, port);
+// Command registers of one trial, written ahead of it so that only CMD_OP needs placing
+task automatic hit_command_prepare(hit_inv_kind_e kind, int offset, output bit world,
+                                   output bit [3:0] opcode);
   world = kind inside {HIT_INV_VMID_NORMAL, HIT_INV_WORLD_NORMAL};
   opcode = kind == HIT_INV_ASID ? INV_ASID : kind == HIT_INV_S1_ADDR ? INV_S1_ADDR :
       kind == HIT_INV_VMID_NORMAL ? INV_VMID : INV_WORLD;
@@ -1047,6 +1036,41 @@ task automatic hit_trial(hit_inv_kind_e kind, int offset, output int seen, outpu
   end
   while (apb_completed != apb_issued || apb_requests.size() != 0) @(posedge clk);
   hit_ring_in_taken = -1;
+endtask
+
+// CMD_OP write, or the ring message offered by a model node
+task automatic hit_command_send(hit_inv_kind_e kind, bit world, bit [3:0] opcode, int offset,
+                                output int unsigned ticket);
+  int unsigned uid;
+  ticket = 0;
+  if (kind == HIT_INV_RING) begin
+    ring.inject_inv(2, INV_VMID, 1'b0, '0, '0, 14'h3E00 | 14'(offset & 255), '0, uid);
+  end else begin
+    ticket = inv_post_op(world, opcode);
+  end
+endtask
+
+// Cycles from the client handshake to the CMD_OP write, or to the instance's ack of the ring
+// message
+function automatic int hit_command_seen(hit_inv_kind_e kind, longint accepted);
+  if (kind == HIT_INV_RING)
+    return hit_ring_in_taken < 0 ? 1000 : int'(hit_ring_in_taken - accepted);
+  return int'(inv_op_cycle - accepted);
+endfunction
+
+// One trial with one invalidation. The command is written, or the ring message offered, about
+// offset cycles after the read is queued, and the offset actually seen is returned.
+task automatic hit_trial(hit_inv_kind_e kind, int offset, output int seen, output int cycles);
+  inv_page_t page;
+  int port;
+  int unsigned tag;
+  int unsigned ticket;
+  longint accepted;
+  bit world;
+  bit [3:0] opcode;
+
+  hit_next(page, port);
+  hit_command_prepare(kind, offset, world, opcode);
   @(posedge clk);
 
   clear_counters();
@@ -1054,11 +1078,7 @@ task automatic hit_trial(hit_inv_kind_e kind, int offset, output int seen, outpu
     tag = inv_read(port, 4'd5, page, 12'h0, 8'd0);
     repeat (offset) @(posedge clk);
   end
-  if (kind == HIT_INV_RING) begin
-    ring.inject_inv(2, INV_VMID, 1'b0, '0, '0, 14'h3E00 | 14'(offset & 255), '0, uid);
-  end else begin
-    ticket = inv_post_op(world, opcode);
-  end
+  hit_command_send(kind, world, opcode, offset, ticket);
   if (offset < 0) begin
     repeat (-offset) @(posedge clk);
     tag = inv_read(port, 4'd5, page, 12'h0, 8'd0);
@@ -1069,15 +1089,14 @@ task automatic hit_trial(hit_inv_kind_e kind, int offset, output int seen, outpu
   wait_ring_idle();
 
   cycles = hit_latency(port);
-  if (kind == HIT_INV_RING) begin
-    seen = hit_ring_in_taken < 0 ? 1000 : int'(hit_ring_in_taken - accepted);
-  end else begin
-    seen = int'(inv_op_cycle - accepted);
-  end
+  seen   = hit_command_seen(kind, accepted);
 endtask
 
-// Sweeps one kind of invalidation over a window of offsets and returns the worst latency
-task automatic hit_sweep(hit_inv_kind_e kind, int first, int last, output int worst);
+// Sweeps one kind of invalidation over a window of offsets and returns the worst latency. With
+// four set every trial is one of four ports missing together, and its latency the worst of the
+// reads that hit, which the caller checks.
+task automatic hit_sweep(hit_inv_kind_e kind, int first, int last, output int worst,
+                         input bit four = 1'b0);
   bit covered[int];
   bit tried  [int];
   int walked;
@@ -1094,37 +1113,42 @@ task automatic hit_sweep(hit_inv_kind_e kind, int first, int last, output int wo
       if (kind != HIT_INV_RING && (target < first - attempt || target > last)) continue;
       if (tried.exists(target)) continue;
       tried[target] = 1'b1;
-      hit_trial(kind, target, seen, cycles);
+      if (four) four_command_trial(kind, target, seen, cycles);
+      else hit_trial(kind, target, seen, cycles);
       if (cycles < 0) begin
         walked++;
-        $display("INFO l2_hit_under_inv: %s at %0d walked, no sample", hit_kind_name(kind), seen);
+        $display("INFO %s: %s at %0d walked, no sample", test_name, hit_kind_name(kind), seen);
         continue;
       end
-      $display("INFO l2_hit_under_inv: %s at %0d: L2 hit after %0d cycles", hit_kind_name(kind),
-               seen, cycles);
+      $display("INFO %s: %s at %0d: L2 hit after %0d cycles", test_name, hit_kind_name(kind), seen,
+               cycles);
       if (seen >= first && seen <= last) covered[seen] = 1'b1;
       if (cycles > worst) worst = cycles;
-      directed_check(cycles <= 8, $sformatf(
-                     "l2_hit_under_inv: %s %0d cycles after the handshake: L2 hit after %0d cycles",
-                     hit_kind_name(
-                         kind
-                     ),
-                     seen,
-                     cycles
-                     ));
+      if (!four) begin
+        directed_check(cycles <= 8, $sformatf(
+                       "%s: %s %0d cycles after the handshake: L2 hit after %0d cycles",
+                       test_name,
+                       hit_kind_name(
+                           kind
+                       ),
+                       seen,
+                       cycles
+                       ));
+      end
       if (kind == HIT_INV_RING && seen > last) break;
     end
   end
   for (int offset = first; offset <= last; offset++) begin
     directed_check(covered.exists(offset), $sformatf(
-                   "l2_hit_under_inv: no L2 hit sampled with a %s %0d cycles after the handshake",
+                   "%s: no L2 hit sampled with a %s %0d cycles after the handshake",
+                   test_name,
                    hit_kind_name(
                        kind
                    ),
                    offset
                    ));
   end
-  $display("INFO l2_hit_under_inv: %s: worst %0d cycles, %0d trials walked", hit_kind_name(kind),
+  $display("INFO %s: %s: worst %0d cycles, %0d trials walked", test_name, hit_kind_name(kind),
            worst, walked);
 endtask
 
@@ -1166,56 +1190,72 @@ task automatic hit_local_flood();
 endtask
 
 // A read that walks instead of hitting is allowed, because an invalidation may clear more than
-// it names, so the watchdog covers every read and the hit figure only the reads that hit
+// it names, so the watchdog covers every read and the hit figure only the reads that hit. With
+// four set every sample is four ports missing together.
 task automatic hit_saturated(string label, int unsigned samples, output int worst_hit,
-                             output int worst_read);
+                             output int worst_read, input bit four = 1'b0);
   int walked;
+  int reads;
   int unsigned sent;
   int unsigned forwarded;
   worst_hit = -1;
   worst_read = 0;
   walked = 0;
+  reads = 0;
   sent = ring.sent_by_instance[1];
   forwarded = ring.forwarded_by_instance[1];
   repeat (200) @(posedge clk);
   for (int index = 0; index < int'(samples); index++) begin
-    inv_page_t page;
-    int port;
-    int cycles;
-    int read_cycles;
-    longint accepted;
-    hit_next(page, port);
-    hit_sample(page, port, cycles, accepted);
-    read_cycles = latency[port][0].size() == 1 ? int'(latency[port][0][0]) : 100_000;
-    if (read_cycles > worst_read) worst_read = read_cycles;
-    if (cycles < 0) walked++;
-    else if (cycles > worst_hit) worst_hit = cycles;
-    directed_check(read_cycles <= 1000, $sformatf(
-                   "l2_hit_under_inv: %s: read valid downstream after %0d cycles, past the 1,000-cycle watchdog",
-                   label,
-                   read_cycles
-                   ));
+    int cycles[PORTS];
+    int read_cycles[PORTS];
+    int count;
+    if (four) begin
+      four_trial(0, 1'b0, HIT_INV_RING, 0, cycles, read_cycles);
+      count = PORTS;
+    end else begin
+      inv_page_t page;
+      int port;
+      longint accepted;
+      hit_next(page, port);
+      hit_sample(page, port, cycles[0], accepted);
+      read_cycles[0] = latency[port][0].size() == 1 ? int'(latency[port][0][0]) : 100_000;
+      count = 1;
+    end
+    for (int read = 0; read < count; read++) begin
+      reads++;
+      if (read_cycles[read] > worst_read) worst_read = read_cycles[read];
+      if (cycles[read] < 0) walked++;
+      else if (cycles[read] > worst_hit) worst_hit = cycles[read];
+      directed_check(read_cycles[read] <= 1000, $sformatf(
+                     "%s: %s: read valid downstream after %0d cycles, past the 1,000-cycle watchdog",
+                     test_name,
+                     label,
+                     read_cycles[read]
+                     ));
+    end
     repeat ($urandom_range(20)) @(posedge clk);
   end
   $display(
-      "INFO l2_hit_under_inv: %s: %0d of %0d reads hit the L2, %0d walked, %0d local INV sent and %0d INV forwarded meanwhile",
-      label, samples - walked, samples, walked, ring.sent_by_instance[1] - sent,
+      "INFO %s: %s: %0d of %0d reads hit the L2, %0d walked, %0d local INV sent and %0d INV forwarded meanwhile",
+      test_name, label, reads - walked, reads, walked, ring.sent_by_instance[1] - sent,
       ring.forwarded_by_instance[1] - forwarded);
 endtask
 
+function automatic string hit_figure(int cycles);
+  return cycles < 0 ? "none" : $sformatf("%0d", cycles);
+endfunction
+
 function automatic void hit_report(string label, int worst[2]);
   if (worst[0] < 0) $display("MEASURE l2_hit_latency_%s none, every read walked", label);
-  else $display("MEASURE l2_hit_latency_%s %0d cycles (no target)", label, worst[0]);
+  else $display("MEASURE l2_hit_latency_%s %0d cycles target <= 8", label, worst[0]);
   $display("MEASURE l2_resident_read_latency_%s %0d cycles watchdog <= 1000", label, worst[1]);
 endfunction
 
-task automatic test_l2_hit_under_inv();
-  int alone;
-  int single;
-  int saturated[2];
-  int local_only[2];
+// One apply per trial, every kind. The flush of the other world applies two cycles after its
+// write, and the queued and ring commands a few cycles after theirs, so the windows start early
+// enough to put an apply in every cycle of the lookups.
+task automatic hit_sweep_kinds(output int single, input bit four = 1'b0);
   int worst;
-  bit [31:0] status;
   hit_inv_kind_e kinds[5] = '{
       HIT_INV_ASID,
       HIT_INV_S1_ADDR,
@@ -1223,13 +1263,83 @@ task automatic test_l2_hit_under_inv();
       HIT_INV_WORLD_NORMAL,
       HIT_INV_RING
   };
+  single = 0;
+  foreach (kinds[index]) begin
+    case (kinds[index])
+      HIT_INV_WORLD_NORMAL: hit_sweep(kinds[index], -4, 8, worst, four);
+      HIT_INV_RING: hit_sweep(kinds[index], -2, 8, worst, four);
+      default: hit_sweep(kinds[index], -14, 8, worst, four);
+    endcase
+    if (worst > single) single = worst;
+  end
+endtask
 
+// Both queues kept full from the APB, then the ring flooded as well, then the ring flooded alone.
+// The reads use pages walked before the floods, because a walk that meets an invalidation of its
+// world is installed nowhere. While the instance has local commands waiting, the ring model
+// yields to its turns, so the ring brings few arrivals until the queues are empty.
+task automatic hit_flood_phases(int unsigned samples, bit four, output int local_only[2],
+                                output int saturated[2], output int ring_only[2]);
+  int unsigned forwarded;
+  if (four) four_stock(3 * samples);
+  else hit_prime(samples);
+  ring.take_delay_min = 0;
+  ring.take_delay_max = 0;
+  hit_flood_on = 1'b1;
+  hit_local_flood();
+  hit_saturated("both queues full", samples, local_only[0], local_only[1], four);
+  ring.flood = 1'b1;
+  hit_saturated("both queues full and the ring flooded", samples, saturated[0], saturated[1], four);
+
+  hit_flood_on = 1'b0;
+  while (apb_completed != apb_issued || apb_requests.size() != 0) @(posedge clk);
+  hit_queues_drain();
+  forwarded = ring.forwarded_by_instance[1];
+  hit_saturated("the ring flooded alone", samples, ring_only[0], ring_only[1], four);
+  directed_check(ring.forwarded_by_instance[1] != forwarded, $sformatf(
+                 "%s: no ring INV was forwarded with the ring flooded alone", test_name));
+  ring.flood = 1'b0;
+  ring.take_delay_max = 3;
+  wait_ring_idle();
+endtask
+
+// Clears the refusals of the flood and waits until both queues are empty
+task automatic hit_queues_drain();
+  for (int world = 0; world < 2; world++) begin
+    bit [31:0] status;
+    longint start;
+    start = longint'(cycle);
+    read_raw(world[0], kt_ref_pkg::REG_CMD_STATUS, status);
+    if (status[8]) apb_write(world[0], kt_ref_pkg::REG_CMD_STATUS, 32'h100);
+    while (status[3:0] != 4'd8 && longint'(cycle) - start < 20_000) begin
+      read_raw(world[0], kt_ref_pkg::REG_CMD_STATUS, status);
+    end
+    directed_check(status[3:0] == 4'd8, $sformatf(
+                   "%s: bank %0d still holds %0d commands 20,000 cycles after the flood",
+                   test_name,
+                   world,
+                   8 - status[3:0]
+                   ));
+  end
+endtask
+
+task automatic hit_begin();
   inv_begin();
   set_down_latency(1, 4);
   ring.set_delays(0, 0, 0, 0);
   hit_stream = directed_stream(1'b0, 8'd12, 1'b1, 1'b1, 16'd12, 14'd12);
   hit_pages.delete();
   hit_next_use = 0;
+endtask
+
+task automatic test_l2_hit_under_inv();
+  int alone;
+  int single;
+  int saturated [2];
+  int local_only[2];
+  int ring_only [2];
+
+  hit_begin();
   hit_prime(4);
 
   // Alone
@@ -1247,39 +1357,332 @@ task automatic test_l2_hit_under_inv();
   $display("MEASURE l2_hit_latency_alone %0d cycles target <= 8", alone);
   directed_check(alone <= 8, $sformatf("l2_hit_under_inv: L2 hit alone after %0d cycles", alone));
 
-  // One apply per trial. The flush of the other world applies two cycles after its write, and
-  // the queued and ring commands a few cycles after theirs, so the windows start early enough to
-  // put an apply in every cycle of the lookup.
-  single = 0;
-  foreach (kinds[index]) begin
-    case (kinds[index])
-      HIT_INV_WORLD_NORMAL: hit_sweep(kinds[index], -4, 8, worst);
-      HIT_INV_RING: hit_sweep(kinds[index], -2, 8, worst);
-      default: hit_sweep(kinds[index], -14, 8, worst);
-    endcase
-    if (worst > single) single = worst;
-  end
+  hit_sweep_kinds(single);
   $display("MEASURE l2_hit_latency_one_inv %0d cycles target <= 8", single);
 
-  // Both queues full and the ring flooded
-  ring.take_delay_min = 0;
-  ring.take_delay_max = 0;
-  hit_flood_on = 1'b1;
-  hit_local_flood();
-  hit_saturated("both queues full", 24, local_only[0], local_only[1]);
-  ring.flood = 1'b1;
-  hit_saturated("both queues full and the ring flooded", 24, saturated[0], saturated[1]);
-  ring.flood   = 1'b0;
-  hit_flood_on = 1'b0;
-  while (apb_completed != apb_issued || apb_requests.size() != 0) @(posedge clk);
-  for (int world = 0; world < 2; world++) begin
-    read_raw(world[0], kt_ref_pkg::REG_CMD_STATUS, status);
-    if (status[8]) apb_write(world[0], kt_ref_pkg::REG_CMD_STATUS, 32'h100);
-  end
-  ring.take_delay_max = 3;
-  wait_ring_idle();
+  hit_flood_phases(24, 1'b0, local_only, saturated, ring_only);
   hit_report("queues_full", local_only);
   hit_report("saturated", saturated);
+  hit_report("ring_flood", ring_only);
+  directed_check(local_only[0] <= 8 && saturated[0] <= 8 && ring_only[0] <= 8, $sformatf(
+                 "l2_hit_under_inv: L2 hit after %s cycles with both queues full, %s with the ring flooded as well and %s with the ring flooded alone",
+                 hit_figure(
+                     local_only[0]
+                 ),
+                 hit_figure(
+                     saturated[0]
+                 ),
+                 hit_figure(
+                     ring_only[0]
+                 )
+                 ));
+endtask
+
+// Four ports that miss together. Page p is walked by port p + 1 first, so that it is held in the
+// L2 and in no micro-TLB of port p, and then every port reads its own page with the four
+// handshakes in one cycle.
+
+bit [40:0] four_next_va;
+bit four_watch_on = 1'b0;
+bit four_table_read[bit [39:0]];
+int four_seen;
+
+always @(posedge clk) begin
+  if (rst_n && four_watch_on && table_bus.arvalid && table_bus.arready) begin
+    four_table_read[40'(table_bus.araddr)] = 1'b1;
+  end
+end
+
+task automatic four_prime(int unsigned size, output inv_page_t pages[PORTS]);
+  for (int port = 0; port < PORTS; port++) begin
+    if (size == 0) begin
+      pages[port] = inv_map(hit_stream);
+    end else begin
+      pages[port] = inv_map(hit_stream, four_next_va, size);
+      four_next_va += 41'(directed_page_bytes(size));
+    end
+    void'(inv_read((port + 1) % PORTS, 4'd0, pages[port], 12'h0, 8'd0));
+  end
+  wait_quiet();
+endtask
+
+// Trials of the flood phases take pages primed before the flood, because a walk that an
+// invalidation of its world meets is installed nowhere
+inv_page_t four_ready[$];
+
+task automatic four_stock(int unsigned trials);
+  for (int trial = 0; trial < int'(trials); trial++) begin
+    inv_page_t pages[PORTS];
+    four_prime(0, pages);
+    foreach (pages[port]) four_ready.push_back(pages[port]);
+  end
+endtask
+
+function automatic void four_queue(inv_page_t pages[PORTS], output int unsigned tags[PORTS]);
+  foreach (pages[port]) tags[port] = inv_read(port, 4'd6, pages[port], 12'h0, 8'd0);
+endfunction
+
+// One trial, with a command placed about offset cycles from the reads when with_command is set.
+// cycles gives each port's L2 hit latency, or -1 when its read walked, which shows as a read of
+// its page's stage-1 leaf on the table port, and read_cycles the latency of every read.
+task automatic four_trial(int unsigned size, bit with_command, hit_inv_kind_e kind, int offset,
+                          output int cycles[PORTS], output int read_cycles[PORTS]);
+  inv_page_t pages[PORTS];
+  int unsigned tags[PORTS];
+  longint accepted[PORTS];
+  int unsigned ticket;
+  bit world;
+  bit [3:0] opcode;
+
+  if (four_ready.size() >= PORTS) foreach (pages[port]) pages[port] = four_ready.pop_front();
+  else four_prime(size, pages);
+  if (with_command) hit_command_prepare(kind, offset, world, opcode);
+
+  // Queued between edges, so that the four clients raise ARVALID at the same edge
+  @(negedge clk);
+  clear_counters();
+  four_table_read.delete();
+  four_watch_on = 1'b1;
+  if (!with_command || offset >= 0) begin
+    four_queue(pages, tags);
+    if (with_command) repeat (offset) @(posedge clk);
+  end
+  if (with_command) hit_command_send(kind, world, opcode, offset, ticket);
+  if (with_command && offset < 0) begin
+    repeat (-offset) @(posedge clk);
+    @(negedge clk);
+    four_queue(pages, tags);
+  end
+  foreach (tags[port]) inv_wait_accepted(tags[port], accepted[port]);
+  if (with_command && kind != HIT_INV_RING) inv_collect(ticket);
+  wait_quiet();
+  if (with_command) wait_ring_idle();
+  four_watch_on = 1'b0;
+
+  directed_check(
+      accepted[1] == accepted[0] && accepted[2] == accepted[0] && accepted[3] == accepted[0],
+      $sformatf(
+      "%s: the four handshakes came in cycles %0d, %0d, %0d and %0d",
+      test_name,
+      accepted[0],
+      accepted[1],
+      accepted[2],
+      accepted[3]
+      ));
+  foreach (pages[port]) begin
+    bit [39:0] leaf;
+    leaf = kt_ref_pkg::pte_addr_s1(hit_stream.s1root, hit_stream.s2en, hit_stream.s2root,
+                                   pages[port].va, int'(size));
+    read_cycles[port] = latency[port][0].size() == 1 ? int'(latency[port][0][0]) : 100_000;
+    cycles[port] = four_table_read.exists(leaf) ? -1 : read_cycles[port];
+  end
+  if (with_command) four_seen = hit_command_seen(kind, accepted[0]);
+endtask
+
+// A sweep trial of hit_sweep: the worst of the reads that hit, or -1 when all four walked
+task automatic four_command_trial(hit_inv_kind_e kind, int offset, output int seen,
+                                  output int cycles);
+  int port_cycles[PORTS];
+  int read_cycles[PORTS];
+  four_trial(0, 1'b1, kind, offset, port_cycles, read_cycles);
+  seen   = four_seen;
+  cycles = -1;
+  foreach (port_cycles[port]) if (port_cycles[port] > cycles) cycles = port_cycles[port];
+endtask
+
+task automatic test_l2_hit_four_ports();
+  int ranked[PORTS];
+  int single;
+  int saturated[2];
+  int local_only[2];
+  int ring_only[2];
+
+  hit_begin();
+  four_next_va = 41'h0_4000_0000;
+  four_ready.delete();
+
+  // Alone, on 4 KiB pages (SRAM) and 2 MiB pages (superpage array)
+  ranked = '{default: 0};
+  for (int trial = 0; trial < 8; trial++) begin
+    int cycles[PORTS];
+    int read_cycles[PORTS];
+    int sorted[$];
+    four_trial(trial % 2, 1'b0, HIT_INV_RING, 0, cycles, read_cycles);
+    foreach (cycles[port]) begin
+      directed_check(
+          cycles[port] >= 0, $sformatf(
+          "l2_hit_four_ports: alone, the read of port %0d walked instead of hitting the L2", port));
+      sorted.push_back(cycles[port]);
+    end
+    sorted.sort();
+    foreach (sorted[rank]) if (sorted[rank] > ranked[rank]) ranked[rank] = sorted[rank];
+    $display(
+        "INFO l2_hit_four_ports: alone, %s pages: ports 0 to 3 valid downstream after %0d, %0d, %0d and %0d cycles",
+        trial % 2 == 1 ? "2 MiB" : "4 KiB", cycles[0], cycles[1], cycles[2], cycles[3]);
+  end
+  $display(
+      "MEASURE l2_hit_four_ports_alone %0d, %0d, %0d and %0d cycles, first to last, target <= 8",
+      ranked[0], ranked[1], ranked[2], ranked[3]);
+
+  hit_sweep_kinds(single, 1'b1);
+  $display("MEASURE l2_hit_four_ports_one_inv %0d cycles target <= 8", single);
+
+  hit_flood_phases(8, 1'b1, local_only, saturated, ring_only);
+  hit_report("four_ports_queues_full", local_only);
+  hit_report("four_ports_saturated", saturated);
+  hit_report("four_ports_ring_flood", ring_only);
+
+  directed_check(
+      ranked[PORTS-1] <= 8 && single <= 8 && local_only[0] <= 8 && saturated[0] <= 8 &&
+      ring_only[0] <= 8,
+      $sformatf(
+      "l2_hit_four_ports: L2 hits of four same-cycle misses valid downstream after up to %0d cycles alone, %0d with one apply, %s with both queues full, %s with the ring flooded as well and %s with the ring flooded alone, budget 8",
+      ranked[PORTS-1],
+      single,
+      hit_figure(
+          local_only[0]
+      ),
+      hit_figure(
+          saturated[0]
+      ),
+      hit_figure(
+          ring_only[0]
+      )
+      ));
+endtask
+
+// Two superpage clears waiting at once. Secure reads of all four ports miss their micro-TLBs and
+// hit L2 superpages in nearly every cycle, while normal INV_WORLD writes at the APB rate meet a
+// flooded ring. A flush applies two cycles after its write, and an arrival held back in the
+// cycle that chose the flush applies in the cycle after it, so two clears can queue behind a
+// lookup that entered in the cycle of the first. Pages of both worlds change before the burst,
+// and reads after the syncs must use the new tables.
+
+localparam int unsigned PAIR_PAGES = 40;
+localparam int unsigned PAIR_CHANGED = 4;
+localparam int unsigned PAIR_FLUSHES = 40;
+
+inv_page_t pair_steady[$];
+inv_page_t pair_changed[$];
+bit pair_traffic_on = 1'b0;
+bit pair_count_on = 1'b0;
+int unsigned pair_full_cycles = 0;
+
+// The L2 checker's view of its superpage clear queue
+always @(posedge clk) begin
+  if (rst_n && pair_count_on && dut.u_l2tlb.u_sva.clear_count == 2'd2) pair_full_cycles++;
+end
+
+// Each port keeps two reads queued, over more pages than its micro-TLB holds. Every eighth read
+// goes to a changed page and may use its old or new mapping.
+task automatic pair_traffic();
+  pair_traffic_on = 1'b1;
+  fork
+    begin
+      int unsigned count;
+      int unsigned next  [PORTS];
+      count = 0;
+      foreach (next[port]) next[port] = 9 * port;
+      while (pair_traffic_on) begin
+        for (int port = 0; port < PORTS; port++) begin
+          if (read_requests[port].size() < 2) begin
+            if (count % 8 == 7) begin
+              void'(inv_read_either(port, 4'(count), pair_changed[count/8%pair_changed.size()],
+                                    12'h0));
+            end else begin
+              void'(inv_read(
+                  port, 4'(count), pair_steady[next[port]%pair_steady.size()], 12'h0, 8'd0
+              ));
+              next[port]++;
+            end
+            count++;
+          end
+        end
+        @(posedge clk);
+      end
+    end
+  join_none
+endtask
+
+task automatic test_inv_super_clear_pair();
+  directed_stream_t secure;
+  directed_stream_t normal;
+  inv_page_t pages[$];
+  int unsigned uids[$];
+  int unsigned tickets[$];
+  int unsigned rounds;
+
+  inv_begin();
+  set_down_latency(1, 4);
+  ring.set_delays(0, 0, 0, 0);
+  ring.take_delay_min = 0;
+  ring.take_delay_max = 0;
+  secure = directed_stream(1'b0, 8'd20, 1'b1, 1'b1, 16'd20, 14'd20);
+  normal = directed_stream(1'b1, 8'd21, 1'b1, 1'b1, 16'd21, 14'd21);
+
+  // 2 MiB pages, all held in the superpage array
+  for (int index = 0; index < int'(PAIR_PAGES + PAIR_CHANGED); index++) begin
+    bit [40:0] va;
+    va = 41'h0_8000_0000 + 41'(index) * 41'h20_0000;
+    pages.push_back(inv_map(index < int'(PAIR_PAGES) ? secure : normal, va, 1));
+    void'(inv_read(index % PORTS, 4'd0, pages[$], 12'h0, 8'd0));
+  end
+  wait_quiet();
+
+  // The first secure pages are invalidated by ring INV_S1_ADDR and the normal ones by the
+  // flushes
+  pair_steady.delete();
+  pair_changed.delete();
+  foreach (pages[index]) begin
+    if (index < int'(PAIR_CHANGED) || index >= int'(PAIR_PAGES)) begin
+      pair_changed.push_back(inv_remap(pages[index], 1));
+    end else begin
+      pair_steady.push_back(pages[index]);
+    end
+  end
+
+  pair_traffic();
+  repeat (300) @(posedge clk);
+  pair_full_cycles = 0;
+  pair_count_on = 1'b1;
+  for (rounds = 0; rounds < 4 && (rounds == 0 || pair_full_cycles == 0); rounds++) begin
+    ring.flood = 1'b1;
+    if (rounds == 0) begin
+      for (int index = 0; index < int'(PAIR_CHANGED); index++) begin
+        int unsigned uid;
+        ring.inject_inv(0, INV_S1_ADDR, 1'b0, inv_page_number(pair_changed[index].va), 16'd20,
+                        14'd20, 8'd0, uid);
+        uids.push_back(uid);
+      end
+    end
+    for (int flush = 0; flush < int'(PAIR_FLUSHES); flush++) begin
+      tickets.push_back(inv_post_op(1'b1, INV_WORLD));
+    end
+    while (tickets.size() != 0) inv_collect(tickets.pop_front());
+    ring.flood = 1'b0;
+    repeat (100) @(posedge clk);
+  end
+  pair_count_on = 1'b0;
+  $display(
+      "INFO inv_super_clear_pair: two superpage clears waited together in %0d cycles, %0d flush bursts run",
+      pair_full_cycles, rounds);
+  directed_check(pair_full_cycles != 0, $sformatf(
+                 "inv_super_clear_pair: the superpage clear queue never held two clears, %0d flush bursts run",
+                 rounds
+                 ));
+
+  // Syncs written once every invalidation has applied
+  foreach (uids[index]) begin
+    bit done;
+    ring.wait_returned(uids[index], 20_000, done);
+    directed_check(done, "inv_super_clear_pair: a ring INV_S1_ADDR did not return");
+  end
+  wait_ring_idle();
+  inv_sync(1'b0);
+  inv_sync(1'b1);
+  pair_traffic_on = 1'b0;
+  wait_quiet();
+  inv_check_after(pair_changed);
 endtask
 
 // Commands
@@ -1525,3 +1928,5 @@ endtask
 `KT_TEST(inv_scopes)
 `KT_TEST(inv_command_errors)
 `KT_TEST(l2_hit_under_inv)
+`KT_TEST(l2_hit_four_ports)
+`KT_TEST(inv_super_clear_pair)

@@ -98,7 +98,12 @@ figure, `ring_clock_late_ack_outside` seed 45, `qch_random` seed 40 and
 `qch_stop_ring_traffic` seed 1025 failing as listed), not by a second whole
 CI run. The stages took 936 s (tests), 2,850 s
 (mutants, beside the tests, which end the run), 268 s (proofs), 239 s
-(elaboration), 118 s (lint) and 11 s (coverage).
+(elaboration), 118 s (lint) and 11 s (coverage). The L2 tests added after
+that (`l2_hit_four_ports`, `inv_super_clear_pair` and the flood phases of
+`l2_hit_under_inv`) were checked by `make lint-format`, `make test` (248
+passed, 0 failed, with `l2_hit_four_ports` seed 48 also failing as listed)
+and `make coverage` (134 of 134 cover points) in a working tree, not by a
+whole CI run.
 
 ## Measured results
 
@@ -108,7 +113,9 @@ CI run. The stages took 936 s (tests), 2,850 s
 | Micro-TLB translations per cycle per port and direction | 1 | 1.00 | `make test` (dr15_hit_latency) |
 | L2 hit with no other L2 work ahead of it, cycles added | at most 8 | 6 | `make test` (dr12_l2_latency) |
 | L2 hit with one invalidation applying at any cycle of the lookup, cycles added | at most 8 | 6 | `make test` (l2_hit_under_inv) |
-| L2 hit with both command queues kept full, and with the ring flooded as well | none | 6 for the reads that hit (7 of 24); with the flood no read hit and every read walked, at most 147 | `make test` (l2_hit_under_inv) |
+| L2 hit with both command queues kept full, with the ring flooded as well, and with the ring flooded alone, on pages walked before the floods | at most 8 | 6, 6 and 6, every read hit | `make test` (l2_hit_under_inv) |
+| L2 hits of four ports that miss in the same cycle, cycles added, first to last | at most 8 | 6, 7, 8 and 9, missed (see known issues) | `make test` (l2_hit_four_ports) |
+| Last of four same-cycle L2 hits with one invalidation applying at any cycle of the lookups, with both queues full, with the ring flooded as well, and with the ring flooded alone | at most 8 | 10, 10, 10 and 10, missed (see known issues) | `make test` (l2_hit_four_ports) |
 | Second L2 hit of a port's AR and AW pair with one apply, with two applies two cycles apart, and with applies in every other cycle | at most 8 | 8, 8 and 8 | `make test TESTS=tb_l2tlb` (apply_hit_latency) |
 | Wait of a local ring command under saturating neighbour traffic, in forwarded messages | at most 34 (ring protocol bound) | 9 at the top, 20 in the ring testbench over seeds 1001 to 1025 (2 `ring_out` handshakes against 2) | `make test` (ring_local_progress, tb_ring) |
 | PTE reads of a cold nested 4 KiB walk | 15 | 15 | `make test` (cold_nested_15) |
@@ -127,7 +134,7 @@ CI run. The stages took 936 s (tests), 2,850 s
 | Clock on ASAP7, slow corner, before placement | 425 MHz | met, worst slack +323.4 ps, on the RTL before this release's changes (see Synthesis) | `make synth` |
 | Clock on ASAP7 after routing, slow and fast corner, setup and hold | 425 MHz, no negative slack | met in kt_regs, kt_power and kt_fault, worst slack +3.2 ps (setup, kt_power, WC), other units not yet laid out (see Layout) | `make pnr` |
 | Cells of the full-size design, with the way macros | none | 601,397 and 8 `fakeram7_128x64`, on the RTL before this release's changes | `make synth` |
-| Line, branch and cover-point coverage of the RTL | 90% of lines and branches, every cover point | lines 99.9% (1,564 of 1,566), branches 96.7% (4,794 of 4,960), cover points 133 of 134 in every instance, the miss listed (see known issues) | `make coverage` |
+| Line, branch and cover-point coverage of the RTL | 90% of lines and branches, every cover point | lines 99.9% (1,564 of 1,566), branches 96.7% (4,796 of 4,960), cover points 134 of 134 in every instance | `make coverage` |
 | SymbiYosys proofs of the queues, drains, fault writer, Q-Channel, ring table, ring link and L2 superpage clear queue | pass | 14 of 15 harnesses proved, with the structural check of kt_power's one ring sample, the command queues also at the reduced size and the link at clock ratios up to 2 and up to 4; `kt_ring_link` proves data stability and at most one take, and fails its two listed handshake properties with free clock ratios (see known issues) | `make formal` |
 | Seed sweep of the ring tests, seeds from 1001 | every seed passes, 25 seeds per test | Without the ring changes of this release: `ring_clock_triple` 1001 to 1026 failed on 1020 and 1024 (the ring model's double delivery, DR-45), `reset_neighbour_links` 1001 to 1020 and `ring_clock_quarter` 1001 to 1019 passed. With the ring sender and most of the model fix: `ring_clock_triple` 1001 to 1012 and 1041 to 1050, `reset_neighbour_links` 1001 to 1013 and `ring_clock_quarter` 1001 to 1012 passed. The other ring tests were not swept on this release, and these were runs of `scripts/regress.sh` and `scripts/run_tests.sh`, not one `make regress` | `make regress` |
 | Ring, link, turn and pipeline models | pass | pass, 7,640,144, 1,936, 4,290,761 and 51,164 states, in 384, 0, 98 and 84 s. Only the link model was rerun on this release | `make model` |
@@ -528,9 +535,11 @@ Tests and proofs
   The kt_power proof leaves the units' idle inputs free, so that the
   instance stays idle while stopped rests on the closed ports and on ring
   neighbours that raise ack only in answer to req.
-- `c_clear_queue_full` of the L2 checker (two superpage clears waiting at
-  once) is reached by `tb_l2tlb` (apply_hit_latency) but by no top-level
-  test, and it is listed for `make coverage`.
+- While the instance has local commands waiting, the ring model yields to
+  its turns, so the ring brings almost no arrivals (none in the phases of
+  `l2_hit_under_inv` and `l2_hit_four_ports` with both queues full and the
+  ring flooded). The ring reaches its full rate only once the queues are
+  empty, which both tests measure as a phase of its own.
 - `miss_write_progress` does not reproduce the 35,000-cycle wait of a write
   behind steady read misses that the walker-order fault gave (its worst on
   the old RTL was about 10,000 to 19,000 cycles, under its 20,000-cycle
@@ -584,16 +593,16 @@ Design
   come from APB writes, ring messages from four-phase handshakes), which is
   argued from the RTL, not measured. Back-to-back steps of the walk pipeline
   run at half rate (3 steps in 6 cycles).
-- An L2 hit adds 6 cycles alone and one more for each L2 operation granted
-  ahead of it. Installs, invalidation reads and prefetches that have waited
-  the age limit go ahead of demand lookups, at most two in a row. Four ports
-  that miss in the same cycle give 9 cycles for the last, one over the
-  budget. That case is reasoned from the pipeline, not measured.
-- Under a saturating stream of invalidations of other contexts, reads of
-  pages held in the L2 walk instead of hitting (17 of 24 with both command
-  queues full, all 24 with the ring flooded as well, in `l2_hit_under_inv`).
-  The specification allows an invalidation to clear more than it names, but
-  the L2 gives no benefit then.
+- Four ports that miss their micro-TLBs in the same cycle on pages held in
+  the L2 are valid downstream 6, 7, 8 and 9 cycles after the handshake, so
+  the last misses the L2 hit budget of 8 (design review DR-58). With
+  invalidations of other contexts applying during the lookups, one command
+  or a flood of them, the last takes 10, one cycle more, which matches the
+  cycle that a superpage clear takes from the comparators. `l2_hit_four_ports` measures this and fails, as listed in
+  `dv/tests/known_issues.list`. An L2 hit also waits one cycle for each
+  install, invalidation read or prefetch that has waited the age limit and
+  goes ahead of it, at most two in a row, which is reasoned from the
+  pipeline and not measured at the top.
 - A node whose only waiting local message is a RESET or a message to send
   again gets no turn, so its wait has no bound under saturating traffic
   (design review DR-33). A reset neighbour's RESET also waits behind SYNCs
