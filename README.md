@@ -253,37 +253,39 @@ clock latency at its seven gated-clock outputs.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | kt_regs | full | 3,081 | 390.9 µm² | 44.2% | 0 | 0 | +158.7 / 0.0 ps | +5.3 / 0.0 ps | +310.5 / 0.0 ps | +22.0 / 0.0 ps | 20.9 / 11.6 ps | `make pnr PNR_TOP=kt_regs` |
 | kt_power | full | 224 | 24.2 µm² | 52.2% | 0 | 0 | +3.2 / 0.0 ps | +89.4 / 0.0 ps | +79.0 / 0.0 ps | +48.0 / 0.0 ps | 36.1 / 15.9 ps | `make pnr PNR_TOP=kt_power` |
-| kt_fault | full | 10,570 | 1,448.0 µm² | 43.2% | 0 | 0 | +12.9 / 0.0 ps | +51.0 / 0.0 ps | +51.7 / 0.0 ps | +43.1 / 0.0 ps | 20.9 / 12.1 ps | `make pnr PNR_TOP=kt_fault` |
+| kt_fault | full | 10,287 | 1,437.6 µm² | 43.3% | 0 | 0 | +233.0 / 0.0 ps | +54.7 / 0.0 ps | +312.8 / 0.0 ps | +48.1 / 0.0 ps | 20.1 / 12.9 ps | `make pnr PNR_TOP=kt_fault` |
 | kt_inv_node | full | 12,980 | 1,819.1 µm² | 38.9% | 0 | 0 | +15.0 / 0.0 ps | +65.2 / 0.0 ps | +69.6 / 0.0 ps | +40.1 / 0.0 ps | 19.7 / 13.2 ps | `make pnr PNR_TOP=kt_inv_node` |
 
 Cells are the standard cells of the final layout without fill, and area and
 utilization are theirs in the core. Each run above passed every check of
 `scripts/pnr_report.py`. The kt_regs run took 50 minutes on an 8-core machine
 that several other builds were sharing, 34 of them in detailed routing,
-kt_power took 17 minutes with 2 threads, and kt_fault 95 minutes at a load average of 22 to
-37, 69 of them in detailed routing. kt_inv_node took 49 minutes with 2
-threads, 37 of them in detailed routing, at a load average of 10 to 29 after
-its first few minutes.
+kt_power took 17 minutes with 2 threads, and kt_fault 33 minutes with 2
+threads, 25 of them in detailed routing, at a load average of 9 to 16.
+kt_inv_node took 49 minutes with 2 threads, 37 of them in detailed routing,
+at a load average of 10 to 29 after its first few minutes.
 
 kt_regs was laid out before the budgets counted from the clock at a flop of
 the unit (see Port budgets), with every port delay counted from the clock
 port, and has not been rerun since. kt_power was laid out on this release's
 RTL, with its ring levels sampled once and the ring ports timed by the link
-rule (see Ring link timing in the interface specification). The first kt_fault run, with
-those budgets, stopped in clock-tree synthesis. Its hold repair reached the
-flow's buffer limit after 2,118 hold buffers with the worst hold slack still
-at -101.5 ps, at the fault records' buffer flops
-(`g_source[2].u_buffer.storage`), because the inputs' earliest arrival of
-about 44 ps was counted from the clock port while the flops' clock came about
-100 ps later through the new tree. The second kt_fault run, with the budgets
-counted from a flop's clock, passed. Clock-tree synthesis needed no hold
-buffers, and the buffer flops that failed before have +43.1 ps of hold slack
-at BC. It laid out the fault writer from before its full-flag change, which
-adds two flops per world and one input to the drop decision and has not been
-laid out. Its worst setup path is the reset feed-through from `rst_n` to
-`idle` (+12.9 ps at WC), which uses 72.1 ps of the 85 ps that the two port
-budgets leave it. `make budgets` does not time `rst_n`, so that pair of
-budgets was not derived from a timed path.
+rule (see Ring link timing in the interface specification).
+
+kt_fault was laid out on this release's RTL, in which a record that finds its
+queue full waits one cycle and is dropped only if the queue is still full. It
+used the budgets of `syn/constraints.sdc`, which come from the failing
+`make budgets` run (see Port budgets), and none of its own port groups is
+among those that do not fit. Neither clock-tree synthesis nor the repair
+after global routing found a setup or hold violation to fix. Its worst setup
+path is the reset feed-through from `rst_n` to `idle` (+233.0 ps at WC),
+which uses 146.0 ps of the 379 ps that the two port budgets leave it. The
+worst flop-to-flop setup slack is +1,054.0 ps at WC, into a world's record
+slot, and the worst hold slack is +48.1 ps at BC, from a world's record
+address register to the AW address register. An earlier kt_fault run, with
+every port delay counted from the clock port, stopped in clock-tree synthesis
+with -101.5 ps of hold slack at the record buffer flops after 2,118 hold
+buffers, because their clock came about 100 ps after the port's through the
+new tree. That is why the budgets now count from a flop's clock.
 
 kt_inv_node was laid out on this release's RTL with the budgets of
 `syn/constraints.sdc`, which come from the failing `make budgets` run (see
@@ -654,19 +656,19 @@ Area, synthesis and layout
   the Area parts of "Misses" and "Walks" in the Keene-TLB architecture).
 - `make pnr` has passed for kt_regs, kt_power, kt_fault and kt_inv_node.
   kt_regs was laid out with the budgets from before they counted from a
-  flop's clock, and kt_fault before its full-flag change. kt_power's layout
-  has +3.2 ps of setup slack at WC, on its own RTL of this release. The kt_ctx layout
-  fits its pins and routes globally without overflow, but its detailed
-  routing had not ended after more than two hours (12,891 violations after
-  the first iteration). Its best figures are the global-routing estimates,
-  +19.5 ps of setup slack at WC and +52.6 ps of hold slack at BC. kt_inv
-  with its ring node (kt_inv_node) was laid out on this release's RTL, and
-  it is the only layout with this release's budgets. Those are the budgets
-  of `syn/constraints.sdc` as they stand, from the failing `make budgets`
-  run below. Its worst setup slack is +15.0 ps at WC, on the reset
-  feed-through from `rst_n` to `ctx.apply`, which the two budgets leave
-  124 ps. kt_utlb, kt_l2tlb and kt_ptw have not been laid out, because each
-  is past what one layout run can take at full size.
+  flop's clock. kt_power's layout has +3.2 ps of setup slack at WC, on its
+  own RTL of this release. The kt_ctx layout fits its pins and routes
+  globally without overflow, but its detailed routing had not ended after
+  more than two hours (12,891 violations after the first iteration). Its best figures are the global-routing estimates,
+  +19.5 ps of setup slack at WC and +52.6 ps of hold slack at BC. kt_fault
+  and kt_inv with its ring node (kt_inv_node) were laid out on this
+  release's RTL, and they are the only layouts with this release's budgets.
+  Those are the budgets of `syn/constraints.sdc` as they stand, from the
+  failing `make budgets` run below. Their worst setup slacks are +233.0 ps
+  and +15.0 ps at WC, on the reset feed-throughs from `rst_n` to `idle` and
+  to `ctx.apply`, which the two budgets leave 379 ps and 124 ps. kt_utlb,
+  kt_l2tlb and kt_ptw have not been laid out, because each is past what one
+  layout run can take at full size.
 - `make budgets` fails. 31 port groups on paths from `rst_n` (13 in
   kt_l2tlb, 7 in kt_utlb, 5 in kt_ctx, 3 in kt_inv_node, 2 in kt_power, 1 in
   kt_ptw) leave less than the 150 ps wire margin when the reset arrives at
