@@ -756,3 +756,34 @@ data registers are not reset, so a reset on one side never changes data
 under a handshake. Two ring registers keep their value across reset: the
 last phase taken on ``ring_in`` and the RESET generation. Both may hold any
 value at power-on.
+
+Reset timing
+~~~~~~~~~~~~
+
+The instance has no reset synchronizer of its own. The integrator drives
+``rst_n`` from the last flop of a reset synchronizer that is clocked by the
+instance's ``clk`` and placed next to the instance, so that ``rst_n`` both
+falls and rises just after a rising edge of ``clk``. Inside the instance
+several unit outputs are gated with ``rst_n``, as are the VALID and READY
+outputs, so paths from ``rst_n`` cross from unit to unit and need it early in
+the cycle. The timing constraints of ``make synth`` and the port
+budgets of the layout units assume this arrival at the ``rst_n`` pin,
+counted from the rising edge of ``clk`` at the instance's flops:
+
+========  ==========  =====================================================
+Limit     Arrival     Assumes
+========  ==========  =====================================================
+Latest    235 ps      Clock to output of the synchronizer flop and its
+                      output buffer at the slow corner, plus the wire to the
+                      pin and the skew between the flop's clock and ours
+Earliest  35 ps       The same flop and buffer at the fast corner, with no
+                      wire
+========  ==========  =====================================================
+
+An ASAP7 ``DFFHQNx1`` with an ``INVx2`` as its output stage gives 92 to
+152 ps at the slow corner for a load of 2 to 20 fF, and 40 to 62 ps at the
+fast corner (an OpenSTA run by hand on the platform's libraries, with an
+ideal clock). The latest arrival therefore leaves about 80 ps for the wire
+and the clock skew. A synchronizer that sits further away, or on another
+branch of the clock tree, must be buffered or placed so that it still meets
+both limits.

@@ -59,6 +59,14 @@ proc pin_times {command pin corner} {
   return $times
 }
 
+# rst_n arrives from the integrator's reset synchronizer, at the figures that
+# the SDC takes from Reset in the interface specification, and every unit's
+# rst_n budget counts from there
+set reset_late [lindex [pin_times report_arrival [get_ports rst_n] WC] 3]
+set reset_early [lindex [pin_times report_arrival [get_ports rst_n] BC] 0]
+if {$reset_late eq "" || $reset_early eq ""} { error "BUDGET rst_n has no arrival in $::env(SDC)" }
+puts [format "BUDGET rst_n arrives at %.1f ps latest, %.1f ps earliest" $reset_late $reset_early]
+
 # Leaf pins and top-level ports on a net, through every kept module it enters
 proc leaf_pins {net} {
   set leaves {}

@@ -417,7 +417,6 @@ if {$design eq "kt_top"} {
     apb             {apb_*}                         {0.40 0.05} {0.40 0.05}
     qchannel        {qreqn qacceptn qdeny qactive}  {0.40 0.05} {0.40 0.05}
     strap_interrupt {node_id irq_secure irq_normal} {0.40 0.05} {0.40 0.05}
-    reset           {rst_n}                         {0.30 0.05} {0.30 0.05}
     test            {test_enable}                   {0.40 0.05} {0.40 0.05}
   }
 
@@ -439,6 +438,13 @@ if {$design eq "kt_top"} {
       set_output_delay -min [expr {[lindex $output_share 1] * $clk_period}] -clock clk $outputs
     }
   }
+
+  # rst_n comes from the integrator's reset synchronizer, a flop on clk placed
+  # next to the block, so it arrives far earlier than a client port's share.
+  # These are the figures of Reset in the interface specification.
+  set_input_delay -max 235 -clock clk [get_ports rst_n]
+  set_input_delay -min 35 -clock clk [get_ports rst_n]
+  lappend grouped rst_n
 } else {
   # Every budget counts from the clock as it reaches a flop of the unit rather
   # than from the clock port. This stands for a top-level tree that gives the
@@ -446,8 +452,7 @@ if {$design eq "kt_top"} {
   # hold by the unit's own clock latency once the tree is built.
   set reference [lindex [all_registers -clock_pins] 0]
 
-  # rst_n comes straight from the port of the full design and is budgeted like
-  # any other input, from its arrival there
+  # rst_n is budgeted like any other input, from its arrival in the full design
   set grouped [concat node_id [apply_unit_budgets $design $unit_budgets $clk_period $reference]]
 
   # test_enable comes straight from its top-level port, as rst_n does
