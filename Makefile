@@ -297,7 +297,8 @@ ORFS = YOSYS_MAX_THREADS=$(SYNTH_THREADS) $(MAKE) -j1 -C $(SYNTH_DIR) -f $(FLOW_
 
 # The way macros sit in the L2 and the clock gates in kt_power, so only the
 # full design and those units have them. Every flop without reset must belong
-# to an array in syn/unreset.list.
+# to an array in syn/unreset.list, which names each array by its unit and its
+# path inside it, so that a unit run is held to the same list.
 synth:
 	@test -n "$${FLOW_HOME:-}" || { echo "SYNTH FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
@@ -320,6 +321,7 @@ synth:
 	grep '^SYNTH' timing.txt || true; \
 	echo "Reports: $(SYNTH_DIR)/cells.txt, $(SYNTH_DIR)/timing.txt"; \
 	python3 $(CURDIR)/scripts/reset_check.py $(CURDIR)/$(SYNTH_RESULTS)/1_2_yosys.v \
+	  $(CURDIR)/$(SYNTH_RESULTS)/1_1_yosys_canonicalize.rtlil $(SYNTH_TOP) \
 	  $(CURDIR)/syn/unreset.list || status=1; \
 	exit $$status
 

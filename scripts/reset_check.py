@@ -1,82 +1,176 @@
 #!/usr/bin/env python3
 """Fail on flops without reset in a synthesized netlist unless their array is allowlisted."""
 
+import argparse
 import re
 import sys
-from collections import Counter
+from collections import Counter, defaultdict
 from pathlib import Path
 
 # Yosys names each mapped flop after its RTL signal and its generic cell type
-MODULE = re.compile(r"^module\s+\\?([^\s$(]+)")
-CELL = re.compile(r"^\s+(?:ASYNC_)?DFF\w*_ASAP7_\w+\s+(\S+)")
-NAME = re.compile(r"^\\?(.+?)\$_(S?DFF[A-Z]*_[A-Z0-9]+)_$")
+MODULE = re.compile(r"^module\s+\\?([^\s(]+)\s*\(")
+INSTANCE = re.compile(r"^\s+\\?(\S+)\s+\\?(\S+)\s+\(\s*$")
+FLOP_TYPE = re.compile(r"^(?:ASYNC_)?DFF\w*_ASAP7_\w+$")
+NAME = re.compile(r"^(.+?)\$_(S?DFF[A-Z]*_[A-Z0-9]+)_$")
+PIN = re.compile(r"^\s*\.(\w+)\((.*?)\),?$")
 UNRESET = {"DFF_P", "DFF_N", "DFFE_PP", "DFFE_PN", "DFFE_NP", "DFFE_NN"}
 
 
+def strip_indices(name):
+    return re.sub(r"\[[0-9]+\]", "", name)
+
+
 def read_allowlist(path):
+    """Entries are a module, an array's path inside it and the reason."""
     allowed = {}
     errors = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
-        fields = line.split(None, 1)
-        if len(fields) < 2:
-            errors.append(f"RESET {path}:{number} names {fields[0]} without a reason")
+        fields = line.split(None, 2)
+        if len(fields) < 3:
+            errors.append(f"RESET {path}:{number} needs a module, an array and a reason")
             continue
-        allowed[fields[0]] = fields[1]
+        allowed[(fields[0], fields[1])] = fields[2]
     return allowed, errors
 
 
-def main():
-    if len(sys.argv) != 3:
-        print("usage: reset_check.py NETLIST ALLOWLIST")
-        return 1
-    netlist, allowlist = Path(sys.argv[1]), Path(sys.argv[2])
-    for path in (netlist, allowlist):
-        if not path.is_file() or path.stat().st_size == 0:
-            print(f"RESET {path} is missing or empty")
-            return 1
+def read_rtl_instances(rtlil, top):
+    """Path and module of every RTL instance under top, from the elaborated design.
 
-    allowed, errors = read_allowlist(allowlist)
+    The slang front end names each module after its first instance (kt_inv$kt_top.u_inv), so
+    the module is the part before the dollar sign.
+    """
+    children = defaultdict(list)
+    module = None
+    with rtlil.open() as text:
+        for line in text:
+            if line.startswith("module "):
+                module = line.split()[1].lstrip("\\")
+            elif module and line.startswith("  cell "):
+                fields = line.split()
+                children[module].append((fields[1].lstrip("\\"), fields[2].lstrip("\\")))
+    if top not in children:
+        raise ValueError(f"module {top} is not in {rtlil}")
+    instances = []
+    stack = [("", top)]
+    while stack:
+        path, module = stack.pop()
+        instances.append((path, module.split("$")[0]))
+        for kind, name in children[module]:
+            if kind in children:
+                stack.append((f"{path}.{name}" if path else name, kind))
+    return instances
 
-    # Count bits per array, and flops whose name no longer tells their kind
-    unreset = Counter()
-    unnamed = Counter()
-    flops = 0
-    module = ""
+
+def read_netlist(netlist):
+    """Flops of every netlist module and the module instances inside it."""
+    modules = {}
+    module = None
+    cell = None
     with netlist.open() as text:
         for line in text:
             start = MODULE.match(line)
             if start:
-                module = start.group(1)
-            cell = CELL.match(line)
-            if not cell:
+                module = {"flops": [], "instances": []}
+                modules[start.group(1)] = module
                 continue
+            if module is None:
+                continue
+            instance = INSTANCE.match(line)
+            if instance:
+                cell = {"type": instance.group(1), "name": instance.group(2), "pins": {}}
+                module["instances"].append(cell)
+                if not FLOP_TYPE.match(cell["type"]):
+                    cell = None
+                continue
+            pin = PIN.match(line)
+            if cell is not None and pin:
+                cell["pins"][pin.group(1)] = pin.group(2).strip()
+            elif line.strip().startswith(");"):
+                cell = None
+    for module in modules.values():
+        cells = module.pop("instances")
+        module["flops"] = [cell for cell in cells if FLOP_TYPE.match(cell["type"])]
+        module["children"] = [(cell["type"], cell["name"]) for cell in cells
+                              if cell["type"] in modules]
+    return modules
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("netlist", type=Path)
+    parser.add_argument("rtlil", type=Path, help="the elaborated design that Yosys started from")
+    parser.add_argument("top")
+    parser.add_argument("allowlist", type=Path)
+    args = parser.parse_args()
+    for path in (args.netlist, args.rtlil, args.allowlist):
+        if not path.is_file() or path.stat().st_size == 0:
+            print(f"RESET {path} is missing or empty")
+            return 1
+
+    allowed, errors = read_allowlist(args.allowlist)
+    try:
+        instances = read_rtl_instances(args.rtlil, args.top)
+    except ValueError as error:
+        print(f"RESET {error}")
+        return 1
+    modules = read_netlist(args.netlist)
+    if args.top not in modules:
+        print(f"RESET module {args.top} is not in {args.netlist}")
+        return 1
+
+    # An entry allows its array in every instance of its module in this design
+    present = {module for _, module in instances}
+    arrays = {}
+    for path, module in instances:
+        for (entry_module, array), _ in allowed.items():
+            if entry_module == module:
+                full = strip_indices(f"{path}.{array}" if path else array)
+                arrays[full] = (entry_module, array)
+
+    # Bits per array by its path from the top, and flops whose name no longer tells their kind
+    unreset = Counter()
+    unnamed = defaultdict(list)
+    flops = 0
+    stack = [("", args.top)]
+    while stack:
+        path, name = stack.pop()
+        module = modules[name]
+        for kind, instance in module["children"]:
+            stack.append((f"{path}.{instance}" if path else instance, kind))
+        for flop in module["flops"]:
             flops += 1
-            name = NAME.match(cell.group(1))
-            if not name:
-                unnamed[module] += 1
-            elif name.group(2) in UNRESET:
-                unreset[re.sub(r"\[[0-9]+\]", "", name.group(1))] += 1
+            rtl_name = NAME.match(flop["name"])
+            if not rtl_name:
+                unnamed[name].append(flop)
+            elif rtl_name.group(2) in UNRESET:
+                full = rtl_name.group(1)
+                unreset[strip_indices(f"{path}.{full}" if path else full)] += 1
     if flops == 0:
-        print(f"RESET no flops found in {netlist}")
+        print(f"RESET no flops found in {args.netlist}")
         return 1
 
     # A flop without an RTL name cannot be checked, so it counts as an error
-    for name, bits in sorted(unnamed.items()):
-        errors.append(f"RESET module {name} has {bits} flops without an RTL name")
+    for name, cells in sorted(unnamed.items()):
+        errors.append(f"RESET module {name} has {len(cells)} flops without an RTL name")
 
     for name, bits in sorted(unreset.items()):
-        if name not in allowed:
-            errors.append(f"RESET {name} has {bits} flops without reset and is not in {allowlist}")
-    for name in sorted(set(allowed) - set(unreset)):
-        print(f"RESET note: {name} is allowlisted but has no flop without reset here")
+        if name not in arrays:
+            errors.append(f"RESET {name} has {bits} flops without reset and is not in "
+                          f"{args.allowlist}")
+    used = {arrays[name] for name in unreset if name in arrays}
+    for entry in sorted(set(allowed) - used):
+        if entry[0] in present:
+            print(f"RESET note: {' '.join(entry)} is allowlisted but has no flop without reset here")
+    absent = sum(1 for entry in allowed if entry[0] not in present)
 
     for error in errors:
         print(error)
     total = sum(unreset.values())
     print(f"RESET {flops} flops, {total} without reset in {len(unreset)} arrays, "
+          f"{len(allowed) - absent} of {len(allowed)} entries apply to {args.top}, "
           f"{len(errors)} errors")
     return 1 if errors else 0
 
