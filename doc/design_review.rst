@@ -10,7 +10,7 @@ links and turns added DR-24 to DR-28, and the area cut of the L2 and the walk
 caches added DR-29. A review of the closure work added DR-30 to DR-40, the shared search of
 the micro-TLB added DR-41, and the budget, gate-level and seed runs that
 followed added DR-42 to DR-46. Verification of the closure work added DR-47
-to DR-52. The table keeps each
+to DR-52, and the budget run on this release's netlist added DR-54. The table keeps each
 failing case, its severity, the fix now in the design and the test or run
 that covers it. "Not covered yet" means that the part is not built in this
 release, and the case is in the test plan for that part.
@@ -584,3 +584,15 @@ release, and the case is in the test plan for that part.
        cover point that is not listed.
      - ``make test`` and ``make coverage``, each checked with a planted
        failure
+   * - DR-54
+     - ``make budgets`` failed on 31 port groups. Each lay on a path from
+       ``rst_n`` through a unit output gated with ``rst_n`` (the L2's fill
+       valid into the micro-TLBs), with 64.6 ps or more of slack in the full
+       design but less than the 150 ps wire margin once ``rst_n`` arrived at
+       a client port's share of 30% of the period.
+     - medium
+     - The interface specification states that ``rst_n`` comes from a reset
+       synchronizer flop on ``clk`` placed next to the instance, arriving 35
+       to 235 ps after the clock edge, and the SDC gives it that arrival.
+       The margin and the clock are unchanged.
+     - ``make budgets`` (all 315 groups fit)

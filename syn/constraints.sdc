@@ -55,68 +55,68 @@ proc apply_unit_budgets {design budgets period reference} {
 # Written by syn/budgets.tcl through make budgets, from the make synth netlist of kt_top.
 # Unit, direction, port group, maximum and minimum delay in ps.
 set unit_budgets {
-  {kt_ctx input cfg.world 276 44}
-  {kt_ctx input desc.req_ready 1016 63}
-  {kt_ctx input desc.rsp 1278 71}
-  {kt_ctx input desc.rsp_valid 1035 61}
-  {kt_ctx input inv.apply 991 61}
+  {kt_ctx input cfg.world 272 44}
+  {kt_ctx input desc.req_ready 612 63}
+  {kt_ctx input desc.rsp 812 71}
+  {kt_ctx input desc.rsp_valid 612 61}
+  {kt_ctx input inv.apply 567 61}
   {kt_ctx input inv.cmd 263 47}
-  {kt_ctx input inv.epoch 265 49}
-  {kt_ctx input rst_n 855 118}
-  {kt_ctx input ports[0].miss_sid 258 44}
-  {kt_ctx input ports[0].miss_valid 1240 60}
-  {kt_ctx input ports[0].miss_world 250 44}
-  {kt_ctx input ports[1].miss_sid 258 46}
-  {kt_ctx input ports[1].miss_valid 1133 58}
-  {kt_ctx input ports[1].miss_world 253 45}
-  {kt_ctx input ports[2].miss_sid 258 46}
-  {kt_ctx input ports[2].miss_valid 1182 59}
+  {kt_ctx input inv.epoch 266 49}
+  {kt_ctx input rst_n 385 35}
+  {kt_ctx input ports[0].miss_sid 257 44}
+  {kt_ctx input ports[0].miss_valid 662 59}
+  {kt_ctx input ports[0].miss_world 255 46}
+  {kt_ctx input ports[1].miss_sid 257 44}
+  {kt_ctx input ports[1].miss_valid 661 59}
+  {kt_ctx input ports[1].miss_world 255 46}
+  {kt_ctx input ports[2].miss_sid 259 46}
+  {kt_ctx input ports[2].miss_valid 661 59}
   {kt_ctx input ports[2].miss_world 250 44}
-  {kt_ctx input ports[3].miss_sid 257 46}
-  {kt_ctx input ports[3].miss_valid 1192 58}
-  {kt_ctx input ports[3].miss_world 257 46}
-  {kt_ctx output desc.req 158 19}
-  {kt_ctx output desc.req_valid 292 24}
-  {kt_ctx output idle 1101 49}
+  {kt_ctx input ports[3].miss_sid 259 46}
+  {kt_ctx input ports[3].miss_valid 606 59}
+  {kt_ctx input ports[3].miss_world 257 47}
+  {kt_ctx output desc.req 167 19}
+  {kt_ctx output desc.req_valid 287 24}
+  {kt_ctx output idle 1104 33}
   {kt_ctx output inv.pending 321 53}
-  {kt_ctx output ports[0].desc_fill_valid 1258 36}
-  {kt_ctx output ports[0].desc_fill 1328 22}
-  {kt_ctx output ports[0].entries 513 66}
-  {kt_ctx output ports[0].miss_ready 362 26}
-  {kt_ctx output ports[1].desc_fill_valid 1201 35}
-  {kt_ctx output ports[1].desc_fill 1292 19}
-  {kt_ctx output ports[1].entries 471 62}
-  {kt_ctx output ports[1].miss_ready 386 26}
-  {kt_ctx output ports[2].desc_fill_valid 1014 35}
-  {kt_ctx output ports[2].desc_fill 1168 22}
-  {kt_ctx output ports[2].entries 487 65}
-  {kt_ctx output ports[2].miss_ready 351 25}
-  {kt_ctx output ports[3].desc_fill_valid 1067 36}
-  {kt_ctx output ports[3].desc_fill 1166 23}
-  {kt_ctx output ports[3].entries 470 65}
-  {kt_ctx output ports[3].miss_ready 327 26}
-  {kt_fault input cfg.world 261 44}
-  {kt_fault input fq.cons 256 45}
-  {kt_fault input rst_n 855 118}
+  {kt_ctx output ports[0].desc_fill_valid 1174 36}
+  {kt_ctx output ports[0].desc_fill 1211 22}
+  {kt_ctx output ports[0].entries 489 63}
+  {kt_ctx output ports[0].miss_ready 352 25}
+  {kt_ctx output ports[1].desc_fill_valid 1130 35}
+  {kt_ctx output ports[1].desc_fill 1215 21}
+  {kt_ctx output ports[1].entries 484 63}
+  {kt_ctx output ports[1].miss_ready 371 25}
+  {kt_ctx output ports[2].desc_fill_valid 1109 35}
+  {kt_ctx output ports[2].desc_fill 1203 22}
+  {kt_ctx output ports[2].entries 469 65}
+  {kt_ctx output ports[2].miss_ready 338 25}
+  {kt_ctx output ports[3].desc_fill_valid 1174 35}
+  {kt_ctx output ports[3].desc_fill 1273 22}
+  {kt_ctx output ports[3].entries 482 63}
+  {kt_ctx output ports[3].miss_ready 346 25}
+  {kt_fault input cfg.world 260 44}
+  {kt_fault input fq.cons 254 45}
+  {kt_fault input rst_n 385 35}
   {kt_fault input table_port.aw_ready 855 118}
   {kt_fault input table_port.b_id 855 118}
   {kt_fault input table_port.b_resp 855 118}
   {kt_fault input table_port.b_valid 855 118}
   {kt_fault input table_port.w_ready 855 118}
-  {kt_fault input sources[0].record 256 45}
-  {kt_fault input sources[0].valid 1182 57}
+  {kt_fault input sources[0].record 255 44}
+  {kt_fault input sources[0].valid 605 58}
   {kt_fault input sources[1].record 256 45}
-  {kt_fault input sources[1].valid 1137 58}
-  {kt_fault input sources[2].record 256 45}
-  {kt_fault input sources[2].valid 1182 58}
-  {kt_fault input sources[3].record 255 44}
-  {kt_fault input sources[3].valid 1192 57}
+  {kt_fault input sources[1].valid 661 59}
+  {kt_fault input sources[2].record 255 44}
+  {kt_fault input sources[2].valid 662 59}
+  {kt_fault input sources[3].record 256 45}
+  {kt_fault input sources[3].valid 606 57}
   {kt_fault input sources[4].record 255 45}
-  {kt_fault input sources[4].valid 1031 58}
+  {kt_fault input sources[4].valid 606 58}
   {kt_fault output fq.overflow_set 49 8}
-  {kt_fault output fq.prod 362 36}
+  {kt_fault output fq.prod 361 36}
   {kt_fault output fq.write_error_set 49 8}
-  {kt_fault output idle 1116 18}
+  {kt_fault output idle 1045 18}
   {kt_fault output irq_normal 940 118}
   {kt_fault output irq_secure 940 118}
   {kt_fault output table_port.aw_addr 705 118}
@@ -128,122 +128,116 @@ set unit_budgets {
   {kt_fault output table_port.w_last 705 118}
   {kt_fault output table_port.w_valid 705 118}
   {kt_inv_node input cmd.cmd 1358 58}
-  {kt_inv_node input cmd.valid 1446 121}
-  {kt_inv_node input ctx.pending 425 63}
-  {kt_inv_node input l2.busy 256 46}
-  {kt_inv_node input l2.pending 569 72}
-  {kt_inv_node input ptw.pending 543 70}
-  {kt_inv_node input ring_in_data 1090 118}
-  {kt_inv_node input ring_in_req 1114 94}
-  {kt_inv_node input ring_out_ack 1090 118}
-  {kt_inv_node input rst_n 855 118}
-  {kt_inv_node input ports[0].pending 1237 81}
-  {kt_inv_node input ports[1].pending 1138 71}
-  {kt_inv_node input ports[2].pending 1185 81}
-  {kt_inv_node input ports[3].pending 1198 70}
+  {kt_inv_node input cmd.valid 1446 124}
+  {kt_inv_node input ctx.pending 421 63}
+  {kt_inv_node input l2.busy 254 45}
+  {kt_inv_node input l2.pending 511 71}
+  {kt_inv_node input ptw.pending 548 70}
+  {kt_inv_node input rst_n 385 35}
+  {kt_inv_node input ports[0].pending 747 85}
+  {kt_inv_node input ports[1].pending 748 74}
+  {kt_inv_node input ports[2].pending 715 82}
+  {kt_inv_node input ports[3].pending 730 80}
   {kt_inv_node output cmd.free 466 36}
   {kt_inv_node output cmd.ring_reset 116 19}
   {kt_inv_node output cmd.sync_done 470 23}
-  {kt_inv_node output ctx.apply 1371 46}
-  {kt_inv_node output ctx.cmd 1417 61}
-  {kt_inv_node output ctx.epoch 103 21}
-  {kt_inv_node output idle 1100 48}
-  {kt_inv_node output l2.apply 1338 34}
-  {kt_inv_node output l2.cmd 1361 -7}
-  {kt_inv_node output l2.epoch 202 32}
-  {kt_inv_node output ptw.apply 688 24}
-  {kt_inv_node output ptw.cmd 755 -7}
+  {kt_inv_node output ctx.apply 1432 72}
+  {kt_inv_node output ctx.cmd 1422 65}
+  {kt_inv_node output ctx.epoch 111 21}
+  {kt_inv_node output idle 1108 33}
+  {kt_inv_node output l2.apply 1388 35}
+  {kt_inv_node output l2.cmd 1450 9}
+  {kt_inv_node output l2.epoch 313 49}
+  {kt_inv_node output ptw.apply 639 26}
+  {kt_inv_node output ptw.cmd 762 -7}
   {kt_inv_node output ptw.epoch 125 19}
-  {kt_inv_node output ring_in_ack 940 118}
-  {kt_inv_node output ring_out_data 940 118}
-  {kt_inv_node output ring_out_req 940 118}
-  {kt_inv_node output ports[0].apply 1293 38}
-  {kt_inv_node output ports[0].cmd 1369 63}
-  {kt_inv_node output ports[0].epoch 662 68}
-  {kt_inv_node output ports[1].apply 1252 38}
-  {kt_inv_node output ports[1].cmd 1336 46}
-  {kt_inv_node output ports[1].epoch 841 68}
-  {kt_inv_node output ports[2].apply 1203 39}
-  {kt_inv_node output ports[2].cmd 1286 60}
-  {kt_inv_node output ports[2].epoch 713 77}
-  {kt_inv_node output ports[3].apply 1170 39}
-  {kt_inv_node output ports[3].cmd 1241 59}
-  {kt_inv_node output ports[3].epoch 838 105}
-  {kt_l2tlb input inv.apply 1025 76}
-  {kt_l2tlb input inv.cmd 306 59}
-  {kt_l2tlb input inv.epoch 310 68}
-  {kt_l2tlb input rst_n 855 118}
-  {kt_l2tlb input walk.req_ready 1362 82}
-  {kt_l2tlb input walk.rsp 1303 75}
-  {kt_l2tlb input walk.rsp_valid 963 84}
-  {kt_l2tlb input ports[0].req_valid 1243 62}
-  {kt_l2tlb input ports[0].req 255 44}
-  {kt_l2tlb input ports[1].req_valid 1135 59}
-  {kt_l2tlb input ports[1].req 256 44}
-  {kt_l2tlb input ports[2].req_valid 1184 60}
-  {kt_l2tlb input ports[2].req 256 44}
-  {kt_l2tlb input ports[3].req_valid 1194 59}
-  {kt_l2tlb input ports[3].req 253 44}
-  {kt_l2tlb output idle 1114 17}
-  {kt_l2tlb output inv.busy 205 30}
+  {kt_inv_node output ports[0].apply 1162 38}
+  {kt_inv_node output ports[0].cmd 1223 56}
+  {kt_inv_node output ports[0].epoch 692 40}
+  {kt_inv_node output ports[1].apply 1245 36}
+  {kt_inv_node output ports[1].cmd 1287 46}
+  {kt_inv_node output ports[1].epoch 682 21}
+  {kt_inv_node output ports[2].apply 1301 37}
+  {kt_inv_node output ports[2].cmd 1337 58}
+  {kt_inv_node output ports[2].epoch 723 64}
+  {kt_inv_node output ports[3].apply 1207 39}
+  {kt_inv_node output ports[3].cmd 1338 64}
+  {kt_inv_node output ports[3].epoch 722 60}
+  {kt_l2tlb input inv.apply 603 76}
+  {kt_l2tlb input inv.cmd 296 59}
+  {kt_l2tlb input inv.epoch 299 64}
+  {kt_l2tlb input rst_n 385 35}
+  {kt_l2tlb input walk.req_ready 1042 80}
+  {kt_l2tlb input walk.rsp 1066 72}
+  {kt_l2tlb input walk.rsp_valid 549 98}
+  {kt_l2tlb input ports[0].req_valid 611 62}
+  {kt_l2tlb input ports[0].req 254 44}
+  {kt_l2tlb input ports[1].req_valid 664 61}
+  {kt_l2tlb input ports[1].req 258 44}
+  {kt_l2tlb input ports[2].req_valid 665 61}
+  {kt_l2tlb input ports[2].req 254 44}
+  {kt_l2tlb input ports[3].req_valid 610 62}
+  {kt_l2tlb input ports[3].req 257 44}
+  {kt_l2tlb output idle 1034 17}
+  {kt_l2tlb output inv.busy 204 29}
   {kt_l2tlb output inv.pending 263 42}
-  {kt_l2tlb output walk.req 792 9}
-  {kt_l2tlb output walk.req_valid 467 23}
-  {kt_l2tlb output walk.rsp_ready 222 12}
-  {kt_l2tlb output ports[0].fill_valid 1298 37}
-  {kt_l2tlb output ports[0].fill 1238 16}
-  {kt_l2tlb output ports[0].req_ready 626 38}
-  {kt_l2tlb output ports[1].fill_valid 1279 37}
-  {kt_l2tlb output ports[1].fill 1202 17}
-  {kt_l2tlb output ports[1].req_ready 612 34}
-  {kt_l2tlb output ports[2].fill_valid 1246 36}
-  {kt_l2tlb output ports[2].fill 1186 16}
-  {kt_l2tlb output ports[2].req_ready 524 39}
-  {kt_l2tlb output ports[3].fill_valid 1200 38}
-  {kt_l2tlb output ports[3].fill 1144 17}
-  {kt_l2tlb output ports[3].req_ready 573 35}
+  {kt_l2tlb output walk.req 806 9}
+  {kt_l2tlb output walk.req_valid 445 24}
+  {kt_l2tlb output walk.rsp_ready 235 25}
+  {kt_l2tlb output ports[0].fill_valid 1185 37}
+  {kt_l2tlb output ports[0].fill 1141 16}
+  {kt_l2tlb output ports[0].req_ready 756 29}
+  {kt_l2tlb output ports[1].fill_valid 1268 34}
+  {kt_l2tlb output ports[1].fill 1191 17}
+  {kt_l2tlb output ports[1].req_ready 690 39}
+  {kt_l2tlb output ports[2].fill_valid 1337 34}
+  {kt_l2tlb output ports[2].fill 1267 16}
+  {kt_l2tlb output ports[2].req_ready 652 37}
+  {kt_l2tlb output ports[3].fill_valid 1261 36}
+  {kt_l2tlb output ports[3].fill 1200 17}
+  {kt_l2tlb output ports[3].req_ready 648 33}
   {kt_power input apb_penable 1090 118}
   {kt_power input apb_psel 1090 118}
   {kt_power input client_request 906 126}
-  {kt_power input ctx_idle 421 62}
-  {kt_power input gated_idle 1262 64}
-  {kt_power input gated_wake 1328 69}
-  {kt_power input inv_idle 698 71}
-  {kt_power input power.accept_enable 255 45}
+  {kt_power input ctx_idle 447 63}
+  {kt_power input gated_idle 772 64}
+  {kt_power input gated_wake 963 71}
+  {kt_power input inv_idle 669 71}
+  {kt_power input power.accept_enable 252 45}
   {kt_power input power.clock_gate 253 44}
   {kt_power input qreqn 1090 118}
-  {kt_power input ring_in_req 1090 118}
-  {kt_power input ring_out_ack 1090 118}
-  {kt_power input rst_n 855 118}
+  {kt_power input ring_in_req 150 0}
+  {kt_power input ring_out_ack 150 0}
+  {kt_power input rst_n 385 35}
   {kt_power input test_enable 1090 118}
   {kt_power output apb_enable 487 13}
   {kt_power output apb_ready_open 967 129}
   {kt_power output apb_select 486 16}
-  {kt_power output ports_open 881 43}
+  {kt_power output ports_open 1422 33}
   {kt_power output qacceptn 940 118}
   {kt_power output qactive 940 118}
   {kt_power output qdeny 940 118}
   {kt_ptw input desc.req 256 45}
-  {kt_ptw input desc.req_valid 976 60}
-  {kt_ptw input inv.apply 1025 76}
-  {kt_ptw input inv.cmd 299 59}
-  {kt_ptw input inv.epoch 301 65}
-  {kt_ptw input rst_n 855 118}
+  {kt_ptw input desc.req_valid 508 61}
+  {kt_ptw input inv.apply 609 79}
+  {kt_ptw input inv.cmd 309 59}
+  {kt_ptw input inv.epoch 303 65}
+  {kt_ptw input rst_n 385 35}
   {kt_ptw input table_port.ar_ready 855 118}
   {kt_ptw input table_port.r_data 855 118}
   {kt_ptw input table_port.r_id 855 118}
   {kt_ptw input table_port.r_last 855 118}
   {kt_ptw input table_port.r_resp 855 118}
   {kt_ptw input table_port.r_valid 855 118}
-  {kt_ptw input walk.req 1582 71}
-  {kt_ptw input walk.req_valid 1009 75}
-  {kt_ptw input walk.rsp_ready 1016 78}
-  {kt_ptw output desc.req_ready 262 32}
-  {kt_ptw output desc.rsp 664 11}
-  {kt_ptw output desc.rsp_valid 279 23}
+  {kt_ptw input walk.req 1085 71}
+  {kt_ptw input walk.req_valid 491 77}
+  {kt_ptw input walk.rsp_ready 500 80}
+  {kt_ptw output desc.req_ready 281 15}
+  {kt_ptw output desc.rsp 644 11}
+  {kt_ptw output desc.rsp_valid 281 27}
   {kt_ptw output fault.record 337 16}
-  {kt_ptw output fault.valid 276 35}
-  {kt_ptw output idle 1105 18}
+  {kt_ptw output fault.valid 277 35}
+  {kt_ptw output idle 1033 16}
   {kt_ptw output inv.pending 266 43}
   {kt_ptw output table_port.ar_addr 705 118}
   {kt_ptw output table_port.ar_id 705 118}
@@ -251,33 +245,33 @@ set unit_budgets {
   {kt_ptw output table_port.ar_prot 705 118}
   {kt_ptw output table_port.ar_valid 705 118}
   {kt_ptw output table_port.r_ready 705 118}
-  {kt_ptw output walk.req_ready 206 39}
-  {kt_ptw output walk.rsp 80 15}
-  {kt_ptw output walk.rsp_valid 297 34}
+  {kt_ptw output walk.req_ready 223 47}
+  {kt_ptw output walk.rsp 85 15}
+  {kt_ptw output walk.rsp_valid 296 35}
   {kt_regs input apb.paddr 1090 118}
   {kt_regs input apb.penable 1125 57}
   {kt_regs input apb.pprot 1090 118}
-  {kt_regs input apb.psel 1117 60}
+  {kt_regs input apb.psel 1116 62}
   {kt_regs input apb.pstrb 1090 118}
   {kt_regs input apb.pwdata 1090 118}
   {kt_regs input apb.pwrite 1090 118}
-  {kt_regs input cmd.free 554 64}
+  {kt_regs input cmd.free 568 65}
   {kt_regs input cmd.ring_reset 278 57}
   {kt_regs input cmd.sync_done 282 58}
   {kt_regs input fq.overflow_set 251 44}
-  {kt_regs input fq.prod 454 57}
+  {kt_regs input fq.prod 474 60}
   {kt_regs input fq.write_error_set 251 44}
-  {kt_regs input rst_n 855 118}
+  {kt_regs input rst_n 385 35}
   {kt_regs output apb.prdata 940 118}
   {kt_regs output apb.pready 967 130}
   {kt_regs output apb.pslverr 940 118}
-  {kt_regs output cfg.world 1584 6}
+  {kt_regs output cfg.world 1571 6}
   {kt_regs output cmd.cmd 219 6}
   {kt_regs output cmd.valid 293 9}
-  {kt_regs output fq.cons 1504 47}
-  {kt_regs output power.accept_enable 171 24}
+  {kt_regs output fq.cons 1432 37}
+  {kt_regs output power.accept_enable 204 27}
   {kt_regs output power.clock_gate 132 21}
-  {kt_utlb input cfg.world 276 48}
+  {kt_utlb input cfg.world 272 48}
   {kt_utlb input client.ar_addr 855 118}
   {kt_utlb input client.ar_burst 855 118}
   {kt_utlb input client.ar_cache 855 118}
@@ -288,7 +282,7 @@ set unit_budgets {
   {kt_utlb input client.ar_qos 855 118}
   {kt_utlb input client.ar_size 855 118}
   {kt_utlb input client.ar_user 855 118}
-  {kt_utlb input client.ar_valid 879 81}
+  {kt_utlb input client.ar_valid 879 95}
   {kt_utlb input client.aw_addr 855 118}
   {kt_utlb input client.aw_burst 855 118}
   {kt_utlb input client.aw_cache 855 118}
@@ -299,17 +293,17 @@ set unit_budgets {
   {kt_utlb input client.aw_qos 855 118}
   {kt_utlb input client.aw_size 855 118}
   {kt_utlb input client.aw_user 855 118}
-  {kt_utlb input client.aw_valid 890 82}
+  {kt_utlb input client.aw_valid 891 98}
   {kt_utlb input client.b_ready 855 118}
   {kt_utlb input client.r_ready 855 118}
   {kt_utlb input client.w_data 855 118}
   {kt_utlb input client.w_last 855 118}
   {kt_utlb input client.w_strb 855 118}
-  {kt_utlb input client.w_valid 884 78}
-  {kt_utlb input ctx.desc_fill 1226 58}
-  {kt_utlb input ctx.desc_fill_valid 1018 61}
+  {kt_utlb input client.w_valid 885 81}
+  {kt_utlb input ctx.desc_fill 786 58}
+  {kt_utlb input ctx.desc_fill_valid 538 62}
   {kt_utlb input ctx.entries 298 46}
-  {kt_utlb input ctx.miss_ready 1652 69}
+  {kt_utlb input ctx.miss_ready 1260 80}
   {kt_utlb input down.ar_ready 855 118}
   {kt_utlb input down.aw_ready 855 118}
   {kt_utlb input down.b_id 855 118}
@@ -321,13 +315,13 @@ set unit_budgets {
   {kt_utlb input down.r_resp 855 118}
   {kt_utlb input down.r_valid 855 118}
   {kt_utlb input down.w_ready 855 118}
-  {kt_utlb input inv.apply 1037 78}
-  {kt_utlb input inv.cmd 305 59}
-  {kt_utlb input inv.epoch 298 64}
-  {kt_utlb input l2.fill 1348 44}
-  {kt_utlb input l2.fill_valid 1141 59}
-  {kt_utlb input l2.req_ready 1760 202}
-  {kt_utlb input rst_n 855 118}
+  {kt_utlb input inv.apply 611 75}
+  {kt_utlb input inv.cmd 306 59}
+  {kt_utlb input inv.epoch 309 64}
+  {kt_utlb input l2.fill 951 44}
+  {kt_utlb input l2.fill_valid 614 57}
+  {kt_utlb input l2.req_ready 1242 176}
+  {kt_utlb input rst_n 385 35}
   {kt_utlb output client.ar_ready 739 132}
   {kt_utlb output client.aw_ready 739 132}
   {kt_utlb output client.b_id 705 118}
@@ -338,10 +332,10 @@ set unit_budgets {
   {kt_utlb output client.r_last 705 118}
   {kt_utlb output client.r_resp 705 118}
   {kt_utlb output client.r_valid 705 118}
-  {kt_utlb output client.w_ready 739 129}
-  {kt_utlb output ctx.miss_sid 1005 59}
-  {kt_utlb output ctx.miss_valid 790 39}
-  {kt_utlb output ctx.miss_world 1000 86}
+  {kt_utlb output client.w_ready 737 129}
+  {kt_utlb output ctx.miss_sid 1010 65}
+  {kt_utlb output ctx.miss_valid 771 53}
+  {kt_utlb output ctx.miss_world 997 90}
   {kt_utlb output down.ar_addr 705 118}
   {kt_utlb output down.ar_burst 705 118}
   {kt_utlb output down.ar_cache 705 118}
@@ -370,12 +364,12 @@ set unit_budgets {
   {kt_utlb output down.w_last 705 118}
   {kt_utlb output down.w_strb 705 118}
   {kt_utlb output down.w_valid 705 118}
-  {kt_utlb output fault.record 395 16}
-  {kt_utlb output fault.valid 336 24}
-  {kt_utlb output idle 1120 16}
+  {kt_utlb output fault.record 356 16}
+  {kt_utlb output fault.valid 297 24}
+  {kt_utlb output idle 1045 16}
   {kt_utlb output inv.pending 323 41}
-  {kt_utlb output l2.req 1245 7}
-  {kt_utlb output l2.req_valid 1149 24}
+  {kt_utlb output l2.req 1423 7}
+  {kt_utlb output l2.req_valid 1325 23}
   {kt_fault flat table_port.w_strb}
   {kt_fault flat table_port.aw_user}
   {kt_fault flat table_port.aw_qos}
@@ -384,12 +378,18 @@ set unit_budgets {
   {kt_fault flat table_port.aw_burst}
   {kt_fault flat table_port.aw_size}
   {kt_fault flat table_port.aw_len}
+  {kt_inv_node flat ring_out_ack}
+  {kt_inv_node flat ring_in_data}
+  {kt_inv_node flat ring_in_req}
   {kt_inv_node flat ctx.busy}
   {kt_inv_node flat ptw.busy}
   {kt_inv_node flat ports[3].busy}
   {kt_inv_node flat ports[2].busy}
   {kt_inv_node flat ports[1].busy}
   {kt_inv_node flat ports[0].busy}
+  {kt_inv_node flat ring_out_data}
+  {kt_inv_node flat ring_out_req}
+  {kt_inv_node flat ring_in_ack}
   {kt_ctx flat inv.busy}
   {kt_ctx flat ports[3].written}
   {kt_ctx flat ports[2].written}

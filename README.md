@@ -323,24 +323,32 @@ Every delay counts from the clock as it reaches one flop of the unit (the
 SDC's `-reference_pin`), which stands for a top-level tree that gives every
 unit the same insertion delay.
 
-`rst_n` is timed like any other input. It has no synchronizer inside the
-instance, so every unit's reset gets the arrival of the top-level `rst_n`
-port (the 30% share of a client port) plus the margin.
+`rst_n` is timed like any other input, from the arrival that the interface
+specification gives for it (Reset timing). The instance has no reset
+synchronizer of its own, and the integrator drives `rst_n` from a synchronizer
+flop on `clk` placed next to it, so `rst_n` arrives at most 235 ps and at least
+35 ps after the clock edge. Every unit's `rst_n` gets a budget of 385 ps (the
+arrival plus the margin) with a minimum of 35 ps.
 
-We ran `make budgets` on the `make synth` netlist above. It derived 321 port
-groups from the full design. 28 keep the flat share of a client port (30% of
-the period, 5% as the minimum) because they are constant (tie cells, such as
-the `busy` inputs of kt_inv and the fixed AW fields of the table port) or
-read by no unit (such as the ports' `written` flags), and no real connection
-is left without a derived budget. 31 groups do not fit, so `make budgets`
-fails (see known issues). Each of them is on a path that starts at `rst_n`
-and that has 64.6 ps or more of slack in the full design, but less than the
-150 ps wire margin once the reset arrives at its 30% share. The paths run
-through unit outputs that are gated with `rst_n` (for example the L2's fill
-valid into the micro-TLBs). A run with `rst_n` untimed fits all 310 of its
-groups. The budgets in `syn/constraints.sdc` come from the failing run, so
-the reset paths of those units are squeezed in a layout. kt_fault's reset
-path to `idle` now has 379 ps between its two budgets, up from 85.
+We ran `make budgets` on the netlist of a full `make synth SYNTH_THREADS=2`
+of this release's RTL. It derived 315 port groups from the full design, and
+all 315 fit. The tightest is the L2's fill into the micro-TLB of port 2
+(arriving at 801.1 ps), which leaves 132.1 ps beyond the margin. 34 groups keep
+the flat share of a client port (30% of the period, 5% as the minimum). Most
+are constant (tie cells, such as the `busy` inputs of kt_inv and the fixed AW
+fields of the table port) or read by no unit (such as the ports' `written`
+flags). The other six are the ring ports of kt_inv_node, which the timing
+constraints hold to the ring link rule instead, in a unit run as in the full
+design, so the flat share never applies to them. No real connection is left
+without a derived budget. kt_fault's reset path to `idle` now has 920 ps
+between its two budgets, up from 379.
+
+The run before, on a netlist from before this release's RTL changes and with
+`rst_n` at the 30% share of a client port, failed on 31 groups (design review
+DR-54). Each was on a path from `rst_n` through a unit output gated with
+`rst_n` (for example the L2's fill valid into the micro-TLBs), with 64.6 ps or
+more of slack in the full design but less than the 150 ps margin once the
+reset arrived at 705 ps.
 
 ### Large units
 
@@ -648,22 +656,20 @@ Area, synthesis and layout
   with its ring node has not been laid out, and no layout has used the
   budgets of this release. kt_utlb, kt_l2tlb and kt_ptw have not been laid
   out, because each is past what one layout run can take at full size.
-- `make budgets` fails. 31 port groups on paths from `rst_n` (13 in
-  kt_l2tlb, 7 in kt_utlb, 5 in kt_ctx, 3 in kt_inv_node, 2 in kt_power, 1 in
-  kt_ptw) leave less than the 150 ps wire margin when the reset arrives at
-  the 30% share of a client port. The paths pass through unit outputs gated
-  with `rst_n`, and all have 64.6 ps or more of slack in the full design.
-  Either those outputs stop being gated with `rst_n` inside the instance,
-  or the interface states an earlier arrival for `rst_n` (from a reset
-  synchronizer at integration). The budgets in `syn/constraints.sdc` are
-  from that run.
+- The port budgets rest on the arrival of `rst_n` that the interface
+  specification asks of the integrator (at most 235 ps after the clock
+  edge). A reset synchronizer placed further from the instance, or clocked
+  from another branch of the tree, makes the reset paths through the gated
+  unit outputs miss their budgets. The figure was taken from a hand-run
+  OpenSTA timing of one ASAP7 flop and inverter, not from a layout.
 - `make synth SYNTH_TOP=<unit>` with the port budgets of
   `syn/constraints.sdc` misses 425 MHz for kt_l2tlb (-285.6 ps, from
   `ports[0].req_valid` through arbitration and the context compare to the tag
   allocation, and -211.5 ps on the RTL before this release) and for kt_utlb
   (-447.5 ps, on paths from the `l2.fill` input budget). Their worst
-  flop-to-flop slacks are +693.1 and +533.2 ps. These budgets come from the
-  failing `make budgets` run below, and the full design, whose synthesis
+  flop-to-flop slacks are +693.1 and +533.2 ps. Those runs used the budgets
+  of the failing `make budgets` run with `rst_n` at a client port's share,
+  not the ones now in `syn/constraints.sdc`, and the full design, whose synthesis
   meets 425 MHz with every unit at +834 ps or more, was last synthesized
   before this release's RTL changes. kt_power (+49.0 ps) and kt_inv with its
   ring node (+481.3 ps) meet it alone.
