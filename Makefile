@@ -298,7 +298,9 @@ ORFS = YOSYS_MAX_THREADS=$(SYNTH_THREADS) $(MAKE) -j1 -C $(SYNTH_DIR) -f $(FLOW_
 # The way macros sit in the L2 and the clock gates in kt_power, so only the
 # full design and those units have them. Every flop without reset must belong
 # to an array in syn/unreset.list, which names each array by its unit and its
-# path inside it, so that a unit run is held to the same list.
+# path inside it, so that a unit run is held to the same list. A flop that Yosys
+# made without an RTL name must be proved to copy a named reset flop (see
+# scripts/copy_proof.py), with the proofs in reset_copies.log.
 synth:
 	@test -n "$${FLOW_HOME:-}" || { echo "SYNTH FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
@@ -319,10 +321,10 @@ synth:
 	  awk 'NF == 3 && $$3 == "cells" { print "SYNTH cells", $$1, "area", $$2; exit }' cells.txt; \
 	fi; \
 	grep '^SYNTH' timing.txt || true; \
-	echo "Reports: $(SYNTH_DIR)/cells.txt, $(SYNTH_DIR)/timing.txt"; \
+	echo "Reports: $(SYNTH_DIR)/cells.txt, $(SYNTH_DIR)/timing.txt, $(SYNTH_DIR)/reset_copies.log"; \
 	python3 $(CURDIR)/scripts/reset_check.py $(CURDIR)/$(SYNTH_RESULTS)/1_2_yosys.v \
 	  $(CURDIR)/$(SYNTH_RESULTS)/1_1_yosys_canonicalize.rtlil $(SYNTH_TOP) \
-	  $(CURDIR)/syn/unreset.list || status=1; \
+	  $(CURDIR)/syn/unreset.list --libs lib_files.txt --proof-log reset_copies.log || status=1; \
 	exit $$status
 
 # Port budgets of the layout units, written into syn/constraints.sdc from the

@@ -10,7 +10,8 @@ links and turns added DR-24 to DR-28, and the area cut of the L2 and the walk
 caches added DR-29. A review of the closure work added DR-30 to DR-40, the shared search of
 the micro-TLB added DR-41, and the budget, gate-level and seed runs that
 followed added DR-42 to DR-46. Verification of the closure work added DR-47
-to DR-52, and the budget run on this release's netlist added DR-54. The table keeps each
+to DR-52, and the budget and gate-level runs on this release's netlists added
+DR-54 and DR-55. The table keeps each
 failing case, its severity, the fix now in the design and the test or run
 that covers it. "Not covered yet" means that the part is not built in this
 release, and the case is in the test plan for that part.
@@ -596,3 +597,17 @@ release, and the case is in the test plan for that part.
        to 235 ps after the clock edge, and the SDC gives it that arrival.
        The margin and the clock are unchanged.
      - ``make budgets`` (all 315 groups fit)
+   * - DR-55
+     - The reset check of ``make synth`` failed every unit run, because
+       ``syn/unreset.list`` named arrays by their paths inside the units as
+       Yosys kept them in the full design. ``make synth-gate`` failed it on
+       flops that Yosys builds from FIFO read pointers, which have no RTL
+       name and could not be told from a flop that lost its reset.
+     - low
+     - Entries name a unit and the path inside it, and the check maps them
+       onto the RTL hierarchy of each run. A flop without an RTL name passes
+       only when Yosys's ``sat`` proves by induction that it equals a named
+       reset flop from reset on, or that it loads a constant while ``rst_n``
+       is low.
+     - ``make synth SYNTH_TOP=kt_power`` and ``kt_fault``, ``make
+       synth-gate``, each failing on a planted missing reset in a copy

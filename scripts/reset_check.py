@@ -7,12 +7,12 @@ import sys
 from collections import Counter, defaultdict
 from pathlib import Path
 
+import copy_proof
+
 # Yosys names each mapped flop after its RTL signal and its generic cell type
 MODULE = re.compile(r"^module\s+\\?([^\s(]+)\s*\(")
-INSTANCE = re.compile(r"^\s+\\?(\S+)\s+\\?(\S+)\s+\(\s*$")
 FLOP_TYPE = re.compile(r"^(?:ASYNC_)?DFF\w*_ASAP7_\w+$")
 NAME = re.compile(r"^(.+?)\$_(S?DFF[A-Z]*_[A-Z0-9]+)_$")
-PIN = re.compile(r"^\s*\.(\w+)\((.*?)\),?$")
 UNRESET = {"DFF_P", "DFF_N", "DFFE_PP", "DFFE_PN", "DFFE_NP", "DFFE_NN"}
 
 
@@ -67,35 +67,61 @@ def read_rtl_instances(rtlil, top):
 def read_netlist(netlist):
     """Flops of every netlist module and the module instances inside it."""
     modules = {}
-    module = None
-    cell = None
+    name = None
+    lines = []
     with netlist.open() as text:
         for line in text:
             start = MODULE.match(line)
             if start:
-                module = {"flops": [], "instances": []}
-                modules[start.group(1)] = module
-                continue
-            if module is None:
-                continue
-            instance = INSTANCE.match(line)
-            if instance:
-                cell = {"type": instance.group(1), "name": instance.group(2), "pins": {}}
-                module["instances"].append(cell)
-                if not FLOP_TYPE.match(cell["type"]):
-                    cell = None
-                continue
-            pin = PIN.match(line)
-            if cell is not None and pin:
-                cell["pins"][pin.group(1)] = pin.group(2).strip()
-            elif line.strip().startswith(");"):
-                cell = None
-    for module in modules.values():
-        cells = module.pop("instances")
-        module["flops"] = [cell for cell in cells if FLOP_TYPE.match(cell["type"])]
-        module["children"] = [(cell["type"], cell["name"]) for cell in cells
-                              if cell["type"] in modules]
+                name = start.group(1)
+                lines = []
+            elif name is not None and line.startswith("endmodule"):
+                modules[name] = copy_proof.parse_module(lines, with_pins=FLOP_TYPE.match)
+                name = None
+            elif name is not None:
+                lines.append(line)
+    for name, cells in modules.items():
+        modules[name] = {
+            "flops": [cell for cell in cells if FLOP_TYPE.match(cell["type"])],
+            "children": [(cell["type"], cell["name"]) for cell in cells if cell["type"] in modules],
+        }
     return modules
+
+
+def prove_copies(args, modules, unnamed):
+    count = sum(len(cells) for cells in unnamed.values())
+    if args.libs is None or not args.libs.is_file():
+        return [f"RESET {count} flops without an RTL name, and no liberty files to prove them"]
+    lib_files = [Path(name) for name in args.libs.read_text().split()]
+    missing = [str(path) for path in lib_files if not path.is_file()]
+    if not lib_files or missing:
+        return [f"RESET liberty files missing for the copy proof: {missing or args.libs}"]
+    gates, flops = copy_proof.read_cells(lib_files)
+
+    lines = defaultdict(list)
+    module = None
+    with args.netlist.open() as text:
+        for line in text:
+            start = MODULE.match(line)
+            if start:
+                module = start.group(1) if start.group(1) in unnamed else None
+            if module:
+                lines[module].append(line.rstrip("\n"))
+                if line.startswith("endmodule"):
+                    module = None
+
+    errors = []
+    with args.proof_log.open("w") as log:
+        for name, cells in sorted(unnamed.items()):
+            print(f"RESET module {name} has {len(cells)} flops without an RTL name")
+            named = []
+            for flop in modules[name]["flops"]:
+                rtl_name = NAME.match(flop["name"])
+                if rtl_name and rtl_name.group(2) not in UNRESET:
+                    named.append(flop["name"])
+            errors += copy_proof.prove_module(name, lines[name], [cell["name"] for cell in cells],
+                                              named, lib_files, gates, flops, set(modules), log)
+    return errors
 
 
 def main():
@@ -104,6 +130,8 @@ def main():
     parser.add_argument("rtlil", type=Path, help="the elaborated design that Yosys started from")
     parser.add_argument("top")
     parser.add_argument("allowlist", type=Path)
+    parser.add_argument("--libs", type=Path, help="file that lists the liberty files")
+    parser.add_argument("--proof-log", type=Path, default=Path("reset_copies.log"))
     args = parser.parse_args()
     for path in (args.netlist, args.rtlil, args.allowlist):
         if not path.is_file() or path.stat().st_size == 0:
@@ -152,9 +180,11 @@ def main():
         print(f"RESET no flops found in {args.netlist}")
         return 1
 
-    # A flop without an RTL name cannot be checked, so it counts as an error
-    for name, cells in sorted(unnamed.items()):
-        errors.append(f"RESET module {name} has {len(cells)} flops without an RTL name")
+    # A flop without an RTL name passes only when it is proved to copy a named reset flop
+    if unnamed:
+        errors += prove_copies(args, modules, unnamed)
+    else:
+        args.proof_log.write_text("No flop without an RTL name, so nothing to prove.\n")
 
     for name, bits in sorted(unreset.items()):
         if name not in arrays:

@@ -191,6 +191,46 @@ seven clock-gating cells and no other latch.
 budgets that `make budgets` wrote for it into `syn/constraints.sdc` (see
 Layout). The figures below all come from the full design.
 
+Every run ends with a reset check (`scripts/reset_check.py`). A flop without
+reset fails it unless its array is listed in `syn/unreset.list` with the
+reason. The check reads each flop's RTL name from the name that Yosys gives
+it, and builds its full path from the kept modules of the netlist and from the
+RTL hierarchy of the design that Yosys elaborated
+(`1_1_yosys_canonicalize.rtlil`). An entry names a unit and the array's path
+inside it (`kt_utlb u_read.u_queue.state`) and covers every instance of that
+unit, so a unit run is held to the same arrays as the full design even where
+Yosys cuts the hierarchy elsewhere (in the layout run of kt_inv with its ring
+node, kt_inv is flattened into the wrapper and its command queues are kept as
+modules of their own). Yosys names a flop after one of the wires it drives, so
+a register behind a unit output can carry the port's name in the full design
+and its own in a unit run, and the list gives both names where a run has shown
+it (kt_fault's `aw_addr_q` and `w_data_q`, kt_ptw's `ar_addr`).
+
+Yosys also makes flops that have no RTL name. Its `memory_dff` pass folds a
+FIFO's read pointer into the read port of the storage array as an address
+register, and `memory_map` later builds that register as new flops beside the
+pointer, with the pointer's reset turned into logic on their D inputs. The
+stock flow's first `synth` call takes no arguments, so `-nordff` cannot be
+passed to it. The check proves each such flop instead. It finds a named reset
+flop of the same module that holds the same value in 64 random runs after a
+reset, and that keeps doing so from random states in which only the candidate
+pairs are equal. Then Yosys's `sat` proves all pairs of the module together by
+induction on the gates that feed them, with the ASAP7 cell functions and every
+other flop, submodule, macro output and input left free. The proof shows that
+both flops of a pair are equal after any cycle with `rst_n` low, and that
+pairs that are equal before a clock edge are equal after it. A flop without a
+partner must instead be proved to load a constant after any cycle with `rst_n`
+low, that is to have a reset of its own in the logic. This covers a unit run
+of kt_l2tlb, in which Yosys keeps the superpage array as a module of its own
+and gives 62 of its flops no RTL name. A flop that neither proof covers, a
+failed proof or one that takes more than 30 minutes fails the check, and the
+proofs are written to `reset_copies.log`. A failed proof fails every flop of
+its module that it covers, because they are proved together. Run by hand on
+the netlist of a full `make synth SYNTH_THREADS=2` of this release's RTL, the
+check passes with 89,117 flops, 78,164 of them without reset in 156 listed
+arrays, and 33 copies of read pointers and of kt_fault's `burst_world_q`
+proved.
+
 We last ran `make synth SYNTH_THREADS=2` on the full-size RTL before the
 L2 clear queue, the packed reset arrays and every RTL change of this
 release (see the design review, DR-42 to DR-51), and it has not been rerun.
@@ -468,15 +508,13 @@ QACCEPTn, QDENY and QACTIVE.
 |---|---|
 | Testbench against the gate-size RTL in Verilator (not a netlist), built by hand with `verilator --binary` | pass, 2,560 cycles, 144 transactions, 465 table reads |
 | The same with the invalidation command left out | fails on the remapped page's downstream addresses, as it should |
-| `make synth-gate SYNTH_THREADS=2` | 265,270 cells (40,158.6 µm² with the eight macros) in 41 minutes, 7 `ICGx1_ASAP7_75t_R` cells and no other latch, 425 MHz met at the slow corner with +323.4 ps (`ring_out_ack` to `qactive`), worst flop-to-flop slack +857.7 ps. The reset check fails on 35 flops that have no RTL name (see known issues) |
-| `make gatesim` on that netlist | pass from X: 2,398 cycles, 144 transactions, 466 table reads, the sync completed at cycle 1,639, no X on any control output. Compile 42 s, run 327 s (about 7 cycles per second) |
+| `make synth-gate SYNTH_THREADS=2` | 268,332 cells (40,392.7 µm² with the eight macros), Yosys 15 minutes, 7 `ICGx1_ASAP7_75t_R` cells and no other latch, 425 MHz met at the slow corner with +311.9 ps (`apb_psel` to `qactive`), worst flop-to-flop slack +925.0 ps. The reset check passes: 42,580 flops, 32,991 of them without reset in 156 listed arrays, and the 33 flops without an RTL name (six per micro-TLB port, three in the L2, six in kt_fault) each proved to copy a FIFO read pointer or kt_fault's `burst_world_q` |
+| `make gatesim` on that netlist | pass from X: 2,398 cycles, 144 transactions, 466 table reads, the sync completed at cycle 1,639, no X on any control output. Compile 13 s, run 130 s |
 
-Both netlist runs were made on the RTL before this release's changes to the
-L2 context scope and tag wait, the pending-page and walker picks, the
-Q-Channel sample and the ring sender (see the design review, DR-46 to
-DR-51). The arrays that the RTL resets as packed words keep every reset in
-this netlist (the micro-TLB epoch and downstream counters and the L2 valid
-and LRU bits).
+Both netlist runs were made on this release's RTL. The arrays that the RTL
+resets as packed words keep every reset in this netlist (the micro-TLB epoch
+and downstream counters and the L2 valid and LRU bits). kt_power's state is
+kept binary now, so Yosys no longer adds a copy of it.
 
 ## Known issues
 
@@ -673,20 +711,23 @@ Area, synthesis and layout
   meets 425 MHz with every unit at +834 ps or more, was last synthesized
   before this release's RTL changes. kt_power (+49.0 ps) and kt_inv with its
   ring node (+481.3 ps) meet it alone.
-- Unit runs of `make synth` fail their reset check because
-  `syn/unreset.list` names arrays by their paths in the full design, which
-  differ when a unit is the top.
+- The reset check of a unit run has been run on this release's RTL for
+  kt_power and kt_fault only, and on the netlists of unit runs of kt_l2tlb
+  and kt_ptw made from work in progress on those units. A register behind a
+  unit output that Yosys names after its own wire in a unit run, and after
+  the port in the full design, fails a unit run until its second name is
+  listed, as kt_fault's two table port registers and kt_ptw's `ar_addr`
+  were. kt_inv was checked only in the synthesized netlist of its layout run
+  with the ring node, and kt_ctx, kt_regs and the micro-TLB have had no unit
+  run with this check.
 - The minimum input delays are the earliest arrivals of the full design with
   ideal clocks and no margin, so the hold budgets assume that the units'
   clock trees are balanced against each other at the top level. The gated
   clocks are balanced only within the kt_power layout, because no layout of
   the whole block exists.
-- `make synth-gate` fails its reset check on 35 flops that have no RTL name.
-  They are copies that Yosys makes of FIFO read pointers (six in each
-  micro-TLB port, three in the L2, six in kt_fault) and a binary copy of
-  kt_power's state beside the one-hot code that it made of it (kt_power's
-  state is now kept binary). Each of the 35 was shown with a Yosys `sat`
-  proof, run by hand on that netlist and not part of any make target, to
-  take the reset value of the register that it copies. The check cannot tell
-  them from a flop that lost its reset, so it fails. The full-size
-  `make synth` was not rerun on this release.
+- The reset check pairs a flop without an RTL name with its named reset flop
+  from a random simulation, before the proof. A copy that the simulation
+  cannot pair passes on the proof of its own reset alone, which shows that
+  it is reset but not which register it copies. A failed proof fails every
+  flop that it covers in the module, so the report does not say which one
+  is wrong.
