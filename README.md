@@ -709,8 +709,9 @@ Area, synthesis and layout
   of the failing `make budgets` run with `rst_n` at a client port's share,
   not the ones now in `syn/constraints.sdc`, and the full design, whose synthesis
   meets 425 MHz with every unit at +834 ps or more, was last synthesized
-  before this release's RTL changes. kt_power (+49.0 ps) and kt_inv with its
-  ring node (+481.3 ps) meet it alone.
+  before this release's RTL changes. kt_power (+49.0 ps, and +161.9 ps with
+  the budgets now in `syn/constraints.sdc`) and kt_inv with its ring node
+  (+481.3 ps) meet it alone.
 - The reset check of a unit run has been run on this release's RTL for
   kt_power and kt_fault only, and on the netlists of unit runs of kt_l2tlb
   and kt_ptw made from work in progress on those units. A register behind a
