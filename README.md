@@ -319,7 +319,7 @@ at BC. It laid out the fault writer from before its full-flag change, which
 adds two flops per world and one input to the drop decision and has not been
 laid out. Its worst setup path is the reset feed-through from `rst_n` to
 `idle` (+12.9 ps at WC), which uses 72.1 ps of the 85 ps that the two port
-budgets leave it. `make budgets` does not time `rst_n`, so that pair of
+budgets leave it. `make budgets` did not time `rst_n` then, so that pair of
 budgets was not derived from a timed path.
 
 The first kt_ctx run stopped at pin placement. kt_ctx sends its 16-entry
