@@ -10,8 +10,9 @@ links and turns added DR-24 to DR-28, and the area cut of the L2 and the walk
 caches added DR-29. A review of the closure work added DR-30 to DR-40, the shared search of
 the micro-TLB added DR-41, and the budget, gate-level and seed runs that
 followed added DR-42 to DR-46. Verification of the closure work added DR-47
-to DR-52, and a top-level measurement of four ports missing together added
-DR-58. The table keeps each
+to DR-52. The budget and gate-level runs on this release's netlists added
+DR-54 and DR-55, and a top-level measurement of four ports missing together
+added DR-58. The table keeps each
 failing case, its severity, the fix now in the design and the test or run
 that covers it. "Not covered yet" means that the part is not built in this
 release, and the case is in the test plan for that part.
@@ -585,6 +586,32 @@ release, and the case is in the test plan for that part.
        cover point that is not listed.
      - ``make test`` and ``make coverage``, each checked with a planted
        failure
+   * - DR-54
+     - ``make budgets`` failed on 31 port groups. Each lay on a path from
+       ``rst_n`` through a unit output gated with ``rst_n`` (the L2's fill
+       valid into the micro-TLBs), with 64.6 ps or more of slack in the full
+       design but less than the 150 ps wire margin once ``rst_n`` arrived at
+       a client port's share of 30% of the period.
+     - medium
+     - The interface specification states that ``rst_n`` comes from a reset
+       synchronizer flop on ``clk`` placed next to the instance, arriving 35
+       to 235 ps after the clock edge, and the SDC gives it that arrival.
+       The margin and the clock are unchanged.
+     - ``make budgets`` (all 315 groups fit)
+   * - DR-55
+     - The reset check of ``make synth`` failed every unit run, because
+       ``syn/unreset.list`` named arrays by their paths inside the units as
+       Yosys kept them in the full design. ``make synth-gate`` failed it on
+       flops that Yosys builds from FIFO read pointers, which have no RTL
+       name and could not be told from a flop that lost its reset.
+     - low
+     - Entries name a unit and the path inside it, and the check maps them
+       onto the RTL hierarchy of each run. A flop without an RTL name passes
+       only when Yosys's ``sat`` proves by induction that it equals a named
+       reset flop from reset on, or that it loads a constant while ``rst_n``
+       is low.
+     - ``make synth SYNTH_TOP=kt_power`` and ``kt_fault``, ``make
+       synth-gate``, each failing on a planted missing reset in a copy
    * - DR-58
      - Ports 0 to 3 miss their micro-TLBs in the same cycle on pages held in
        the L2. The arbiter grants one lookup a cycle, in cycles 2 to 5, so

@@ -198,6 +198,46 @@ seven clock-gating cells and no other latch.
 budgets that `make budgets` wrote for it into `syn/constraints.sdc` (see
 Layout). The figures below all come from the full design.
 
+Every run ends with a reset check (`scripts/reset_check.py`). A flop without
+reset fails it unless its array is listed in `syn/unreset.list` with the
+reason. The check reads each flop's RTL name from the name that Yosys gives
+it, and builds its full path from the kept modules of the netlist and from the
+RTL hierarchy of the design that Yosys elaborated
+(`1_1_yosys_canonicalize.rtlil`). An entry names a unit and the array's path
+inside it (`kt_utlb u_read.u_queue.state`) and covers every instance of that
+unit, so a unit run is held to the same arrays as the full design even where
+Yosys cuts the hierarchy elsewhere (in the layout run of kt_inv with its ring
+node, kt_inv is flattened into the wrapper and its command queues are kept as
+modules of their own). Yosys names a flop after one of the wires it drives, so
+a register behind a unit output can carry the port's name in the full design
+and its own in a unit run, and the list gives both names where a run has shown
+it (kt_fault's `aw_addr_q` and `w_data_q`, kt_ptw's `ar_addr`).
+
+Yosys also makes flops that have no RTL name. Its `memory_dff` pass folds a
+FIFO's read pointer into the read port of the storage array as an address
+register, and `memory_map` later builds that register as new flops beside the
+pointer, with the pointer's reset turned into logic on their D inputs. The
+stock flow's first `synth` call takes no arguments, so `-nordff` cannot be
+passed to it. The check proves each such flop instead. It finds a named reset
+flop of the same module that holds the same value in 64 random runs after a
+reset, and that keeps doing so from random states in which only the candidate
+pairs are equal. Then Yosys's `sat` proves all pairs of the module together by
+induction on the gates that feed them, with the ASAP7 cell functions and every
+other flop, submodule, macro output and input left free. The proof shows that
+both flops of a pair are equal after any cycle with `rst_n` low, and that
+pairs that are equal before a clock edge are equal after it. A flop without a
+partner must instead be proved to load a constant after any cycle with `rst_n`
+low, that is to have a reset of its own in the logic. This covers a unit run
+of kt_l2tlb, in which Yosys keeps the superpage array as a module of its own
+and gives 62 of its flops no RTL name. A flop that neither proof covers, a
+failed proof or one that takes more than 30 minutes fails the check, and the
+proofs are written to `reset_copies.log`. A failed proof fails every flop of
+its module that it covers, because they are proved together. Run by hand on
+the netlist of a full `make synth SYNTH_THREADS=2` of this release's RTL, the
+check passes with 89,117 flops, 78,164 of them without reset in 156 listed
+arrays, and 33 copies of read pointers and of kt_fault's `burst_world_q`
+proved.
+
 We last ran `make synth SYNTH_THREADS=2` on the full-size RTL before the
 L2 clear queue, the packed reset arrays and every RTL change of this
 release (see the design review, DR-42 to DR-51), and it has not been rerun.
@@ -280,9 +320,9 @@ rule (see Ring link timing in the interface specification).
 
 kt_fault was laid out on this release's RTL, in which a record that finds its
 queue full waits one cycle and is dropped only if the queue is still full. It
-used the budgets of `syn/constraints.sdc`, which come from the failing
-`make budgets` run (see Port budgets), and none of its own port groups is
-among those that do not fit. Neither clock-tree synthesis nor the repair
+used the budgets that `syn/constraints.sdc` held before the interface stated
+the arrival of `rst_n`, from a `make budgets` run that failed on 31 groups of
+reset paths, none of them kt_fault's own. Neither clock-tree synthesis nor the repair
 after global routing found a setup or hold violation to fix. Its worst setup
 path is the reset feed-through from `rst_n` to `idle` (+233.0 ps at WC),
 which uses 146.0 ps of the 379 ps that the two port budgets leave it. The
@@ -294,9 +334,8 @@ with -101.5 ps of hold slack at the record buffer flops after 2,118 hold
 buffers, because their clock came about 100 ps after the port's through the
 new tree. That is why the budgets now count from a flop's clock.
 
-kt_inv_node was laid out on this release's RTL with the budgets of
-`syn/constraints.sdc`, which come from the failing `make budgets` run (see
-Port budgets). Neither clock-tree synthesis nor the repair after global
+kt_inv_node was laid out on this release's RTL with the same earlier
+budgets, in which 3 of its groups on reset paths did not fit. Neither clock-tree synthesis nor the repair after global
 routing found a setup or hold violation to fix. Its worst setup path is the
 reset feed-through from `rst_n` to `ctx.apply` (+15.0 ps at WC, +5.9 ps in the
 global-routing estimate), which uses 109.0 ps of the 124 ps that the two port
@@ -347,24 +386,32 @@ Every delay counts from the clock as it reaches one flop of the unit (the
 SDC's `-reference_pin`), which stands for a top-level tree that gives every
 unit the same insertion delay.
 
-`rst_n` is timed like any other input. It has no synchronizer inside the
-instance, so every unit's reset gets the arrival of the top-level `rst_n`
-port (the 30% share of a client port) plus the margin.
+`rst_n` is timed like any other input, from the arrival that the interface
+specification gives for it (Reset timing). The instance has no reset
+synchronizer of its own, and the integrator drives `rst_n` from a synchronizer
+flop on `clk` placed next to it, so `rst_n` arrives at most 235 ps and at least
+35 ps after the clock edge. Every unit's `rst_n` gets a budget of 385 ps (the
+arrival plus the margin) with a minimum of 35 ps.
 
-We ran `make budgets` on the `make synth` netlist above. It derived 321 port
-groups from the full design. 28 keep the flat share of a client port (30% of
-the period, 5% as the minimum) because they are constant (tie cells, such as
-the `busy` inputs of kt_inv and the fixed AW fields of the table port) or
-read by no unit (such as the ports' `written` flags), and no real connection
-is left without a derived budget. 31 groups do not fit, so `make budgets`
-fails (see known issues). Each of them is on a path that starts at `rst_n`
-and that has 64.6 ps or more of slack in the full design, but less than the
-150 ps wire margin once the reset arrives at its 30% share. The paths run
-through unit outputs that are gated with `rst_n` (for example the L2's fill
-valid into the micro-TLBs). A run with `rst_n` untimed fits all 310 of its
-groups. The budgets in `syn/constraints.sdc` come from the failing run, so
-the reset paths of those units are squeezed in a layout. kt_fault's reset
-path to `idle` now has 379 ps between its two budgets, up from 85.
+We ran `make budgets` on the netlist of a full `make synth SYNTH_THREADS=2`
+of this release's RTL. It derived 315 port groups from the full design, and
+all 315 fit. The tightest is the L2's fill into the micro-TLB of port 2
+(arriving at 801.1 ps), which leaves 132.1 ps beyond the margin. 34 groups keep
+the flat share of a client port (30% of the period, 5% as the minimum). Most
+are constant (tie cells, such as the `busy` inputs of kt_inv and the fixed AW
+fields of the table port) or read by no unit (such as the ports' `written`
+flags). The other six are the ring ports of kt_inv_node, which the timing
+constraints hold to the ring link rule instead, in a unit run as in the full
+design, so the flat share never applies to them. No real connection is left
+without a derived budget. kt_fault's reset path to `idle` now has 920 ps
+between its two budgets, up from 379.
+
+The run before, on a netlist from before this release's RTL changes and with
+`rst_n` at the 30% share of a client port, failed on 31 groups (design review
+DR-54). Each was on a path from `rst_n` through a unit output gated with
+`rst_n` (for example the L2's fill valid into the micro-TLBs), with 64.6 ps or
+more of slack in the full design but less than the 150 ps margin once the
+reset arrived at 705 ps.
 
 ### Large units
 
@@ -484,15 +531,13 @@ QACCEPTn, QDENY and QACTIVE.
 |---|---|
 | Testbench against the gate-size RTL in Verilator (not a netlist), built by hand with `verilator --binary` | pass, 2,560 cycles, 144 transactions, 465 table reads |
 | The same with the invalidation command left out | fails on the remapped page's downstream addresses, as it should |
-| `make synth-gate SYNTH_THREADS=2` | 265,270 cells (40,158.6 µm² with the eight macros) in 41 minutes, 7 `ICGx1_ASAP7_75t_R` cells and no other latch, 425 MHz met at the slow corner with +323.4 ps (`ring_out_ack` to `qactive`), worst flop-to-flop slack +857.7 ps. The reset check fails on 35 flops that have no RTL name (see known issues) |
-| `make gatesim` on that netlist | pass from X: 2,398 cycles, 144 transactions, 466 table reads, the sync completed at cycle 1,639, no X on any control output. Compile 42 s, run 327 s (about 7 cycles per second) |
+| `make synth-gate SYNTH_THREADS=2` | 268,332 cells (40,392.7 µm² with the eight macros), Yosys 15 minutes, 7 `ICGx1_ASAP7_75t_R` cells and no other latch, 425 MHz met at the slow corner with +311.9 ps (`apb_psel` to `qactive`), worst flop-to-flop slack +925.0 ps. The reset check passes: 42,580 flops, 32,991 of them without reset in 156 listed arrays, and the 33 flops without an RTL name (six per micro-TLB port, three in the L2, six in kt_fault) each proved to copy a FIFO read pointer or kt_fault's `burst_world_q` |
+| `make gatesim` on that netlist | pass from X: 2,398 cycles, 144 transactions, 466 table reads, the sync completed at cycle 1,639, no X on any control output. Compile 13 s, run 130 s |
 
-Both netlist runs were made on the RTL before this release's changes to the
-L2 context scope and tag wait, the pending-page and walker picks, the
-Q-Channel sample and the ring sender (see the design review, DR-46 to
-DR-51). The arrays that the RTL resets as packed words keep every reset in
-this netlist (the micro-TLB epoch and downstream counters and the L2 valid
-and LRU bits).
+Both netlist runs were made on this release's RTL. The arrays that the RTL
+resets as packed words keep every reset in this netlist (the micro-TLB epoch
+and downstream counters and the L2 valid and LRU bits). kt_power's state is
+kept binary now, so Yosys no longer adds a copy of it.
 
 ## Known issues
 
@@ -672,45 +717,49 @@ Area, synthesis and layout
   +19.5 ps of setup slack at WC and +52.6 ps of hold slack at BC. kt_fault
   and kt_inv with its ring node (kt_inv_node) were laid out on this
   release's RTL, and they are the only layouts with this release's budgets.
-  Those are the budgets of `syn/constraints.sdc` as they stand, from the
-  failing `make budgets` run below. Their worst setup slacks are +233.0 ps
+  They used the budgets from before the interface stated the arrival of
+  `rst_n`, from a `make budgets` run that failed on 31 groups of reset
+  paths, and have not been rerun with the budgets now in
+  `syn/constraints.sdc`. Their worst setup slacks are +233.0 ps
   and +15.0 ps at WC, on the reset feed-throughs from `rst_n` to `idle` and
   to `ctx.apply`, which the two budgets leave 379 ps and 124 ps. kt_utlb,
   kt_l2tlb and kt_ptw have not been laid out, because each is past what one
   layout run can take at full size.
-- `make budgets` fails. 31 port groups on paths from `rst_n` (13 in
-  kt_l2tlb, 7 in kt_utlb, 5 in kt_ctx, 3 in kt_inv_node, 2 in kt_power, 1 in
-  kt_ptw) leave less than the 150 ps wire margin when the reset arrives at
-  the 30% share of a client port. The paths pass through unit outputs gated
-  with `rst_n`, and all have 64.6 ps or more of slack in the full design.
-  Either those outputs stop being gated with `rst_n` inside the instance,
-  or the interface states an earlier arrival for `rst_n` (from a reset
-  synchronizer at integration). The budgets in `syn/constraints.sdc` are
-  from that run.
+- The port budgets rest on the arrival of `rst_n` that the interface
+  specification asks of the integrator (at most 235 ps after the clock
+  edge). A reset synchronizer placed further from the instance, or clocked
+  from another branch of the tree, makes the reset paths through the gated
+  unit outputs miss their budgets. The figure was taken from a hand-run
+  OpenSTA timing of one ASAP7 flop and inverter, not from a layout.
 - `make synth SYNTH_TOP=<unit>` with the port budgets of
   `syn/constraints.sdc` misses 425 MHz for kt_l2tlb (-285.6 ps, from
   `ports[0].req_valid` through arbitration and the context compare to the tag
   allocation, and -211.5 ps on the RTL before this release) and for kt_utlb
   (-447.5 ps, on paths from the `l2.fill` input budget). Their worst
-  flop-to-flop slacks are +693.1 and +533.2 ps. These budgets come from the
-  failing `make budgets` run below, and the full design, whose synthesis
+  flop-to-flop slacks are +693.1 and +533.2 ps. Those runs used the budgets
+  of the failing `make budgets` run with `rst_n` at a client port's share,
+  not the ones now in `syn/constraints.sdc`, and the full design, whose synthesis
   meets 425 MHz with every unit at +834 ps or more, was last synthesized
-  before this release's RTL changes. kt_power (+49.0 ps) and kt_inv with its
-  ring node (+481.3 ps) meet it alone.
-- Unit runs of `make synth` fail their reset check because
-  `syn/unreset.list` names arrays by their paths in the full design, which
-  differ when a unit is the top.
+  before this release's RTL changes. kt_power (+49.0 ps, and +161.9 ps with
+  the budgets now in `syn/constraints.sdc`) and kt_inv with its ring node
+  (+481.3 ps) meet it alone.
+- The reset check of a unit run has been run on this release's RTL for
+  kt_power and kt_fault only, and on the netlists of unit runs of kt_l2tlb
+  and kt_ptw made from work in progress on those units. A register behind a
+  unit output that Yosys names after its own wire in a unit run, and after
+  the port in the full design, fails a unit run until its second name is
+  listed, as kt_fault's two table port registers and kt_ptw's `ar_addr`
+  were. kt_inv was checked only in the synthesized netlist of its layout run
+  with the ring node, and kt_ctx, kt_regs and the micro-TLB have had no unit
+  run with this check.
 - The minimum input delays are the earliest arrivals of the full design with
   ideal clocks and no margin, so the hold budgets assume that the units'
   clock trees are balanced against each other at the top level. The gated
   clocks are balanced only within the kt_power layout, because no layout of
   the whole block exists.
-- `make synth-gate` fails its reset check on 35 flops that have no RTL name.
-  They are copies that Yosys makes of FIFO read pointers (six in each
-  micro-TLB port, three in the L2, six in kt_fault) and a binary copy of
-  kt_power's state beside the one-hot code that it made of it (kt_power's
-  state is now kept binary). Each of the 35 was shown with a Yosys `sat`
-  proof, run by hand on that netlist and not part of any make target, to
-  take the reset value of the register that it copies. The check cannot tell
-  them from a flop that lost its reset, so it fails. The full-size
-  `make synth` was not rerun on this release.
+- The reset check pairs a flop without an RTL name with its named reset flop
+  from a random simulation, before the proof. A copy that the simulation
+  cannot pair passes on the proof of its own reset alone, which shows that
+  it is reset but not which register it copies. A failed proof fails every
+  flop that it covers in the module, so the report does not say which one
+  is wrong.
