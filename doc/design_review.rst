@@ -10,7 +10,8 @@ links and turns added DR-24 to DR-28, and the area cut of the L2 and the walk
 caches added DR-29. A review of the closure work added DR-30 to DR-40, the shared search of
 the micro-TLB added DR-41, and the budget, gate-level and seed runs that
 followed added DR-42 to DR-46. Verification of the closure work added DR-47
-to DR-52. The table keeps each
+to DR-52, and seed runs of the ring tests added DR-56 and DR-57,
+a test fault and a fault of the ring model. The table keeps each
 failing case, its severity, the fix now in the design and the test or run
 that covers it. "Not covered yet" means that the part is not built in this
 release, and the case is in the test plan for that part.
@@ -584,3 +585,35 @@ release, and the case is in the test plan for that part.
        cover point that is not listed.
      - ``make test`` and ``make coverage``, each checked with a planted
        failure
+   * - DR-56
+     - ``ring_clock_late_ack_outside`` reset the instance for four cycles at
+       0 to 23 cycles after its req rose. With a four-cycle reset the late
+       ack passes the settle time only when ``rst_n`` is first sampled low at
+       one of the two instance edges that follow the neighbour's first sample
+       of req. Only the first three offsets can meet that, each at some clock
+       phases only, so on seeds 45 and 1002 no trial did, and the test
+       failed for want of a report. Every trial's RESET and sync still
+       completed there, so no breach went unreported.
+     - medium
+     - The test times a one-cycle reset from the neighbour's first sample of
+       req, so that the late ack reaches the instance in one of the first
+       three cycles after its settle time, and expects the report in each of
+       six trials. A breach excuses the link faults that follow it only
+       until the next instance reset. ``ring_clock_late_ack`` also runs
+       three trials timed this way.
+     - ``ring_clock_late_ack_outside`` and ``ring_clock_late_ack`` over seeds
+       1001 to 1025 (``make regress``)
+   * - DR-57
+     - ``ring_clock_quarter`` seed 1022: the ring_in neighbour is reset for
+       3 of its cycles in link phase 1, and 190 cycles later the ring model
+       reports that the instance forwarded the neighbour's RESET after
+       dropping an INV, which the instance had taken under the cut handshake
+       and had forwarded before the RESET.
+     - high until found
+     - The DR-45 fix still left a race in the ring model. At the edge where
+       the null after the reset is acknowledged, the ring_out side could run
+       after the ring_in side had cleared its null flag but before the offer
+       state left the handshake, and credit the forwarded INV to the stale
+       offer a second time. Starting a null now marks the cut offer as done.
+       The design was not at fault.
+     - ``ring_clock_quarter`` seed 1022

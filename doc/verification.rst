@@ -36,6 +36,10 @@ links at rest, that nothing moves on any port while QACCEPTn is low, the extra
 APB wait state at the exit, and that QACTIVE is high whenever one of its terms
 can be seen at the ports. Work that the ports cannot show, such as a queued
 command or a fault record, is left to the directed tests that create it.
+The converse is checked through QACTIVE. It is high while the instance holds
+any work of the accept conditions or sees a request at its inputs, so a deny
+after three cycles in which QACTIVE and the raw ring levels were low with
+``ACCEPT_ENABLE`` set fails the test.
 
 The instance clock ``clk`` is a gated copy of a free-running ``clk_free`` in
 ``tb_top``. A clock controller model beside the monitor can stop it. After an
@@ -113,7 +117,11 @@ Test                              Stimulus and checks
 ``qch_ring_wake``                 A ring request that rises in each cycle around the
                                   accept and one that arrives while stopped
 ``qch_random``                    Entry and exit at random times under traffic,
-                                  commands, syncs and ring traffic
+                                  commands, syncs and ring traffic, where at
+                                  least one request must be denied. Then four
+                                  requests after the traffic, each made once
+                                  QACTIVE has been low for 8 cycles, must be
+                                  accepted
 ``gated_test_enable``             Every ``CLOCK_GATE`` bit set. With
                                   ``test_enable`` low each gated clock is seen to
                                   stop while its unit is idle, with it high no
@@ -138,7 +146,11 @@ Test                              Stimulus and checks
                                   messages at gaps of their own cycles while the
                                   controller stops and starts ``clk`` at random
                                   times, with client traffic, commands and syncs
-                                  between the stops
+                                  between the stops. Then they send 12 more with
+                                  the clients and software quiet, each request
+                                  waits until QACTIVE has been low for 8 cycles,
+                                  and at least one stop of this part must be
+                                  ended by ring_in req
 ``ring_clock_quarter``            Neighbours at a quarter of the frequency. Each of
                                   16 rounds resets the ring_in or the ring_out
                                   neighbour 0 to 15 cycles after one phase of a
@@ -153,22 +165,30 @@ Test                              Stimulus and checks
 ``ring_clock_triple``             The same at three times the frequency
 ``ring_clock_late_ack``           Neighbours at half the frequency, and the
                                   first node commits to a take on its first
-                                  sample of req and raises ack three of its
-                                  cycles later even if req has fallen
-                                  (``A`` = 3, inside the ``RING_SETTLE``
-                                  rule at the testbench's 16). In 24 trials
-                                  the instance is reset for one cycle 0 to
-                                  23 cycles after its INV rises on ring_out.
-                                  Its RESET must come back and a sync must
-                                  complete after each trial, and no late
-                                  ack may reach the instance after its
-                                  settle time
-``ring_clock_late_ack_outside``   The same at a quarter of the frequency,
-                                  where the rule asks for 28. The ring
-                                  model must report a late ack that reaches
-                                  the instance after its settle time as a
-                                  breach of the rule, which ends the test.
-                                  It fails if no trial shows one
+                                  synchronized sample of req and raises ack
+                                  three of its cycles later even if req has
+                                  fallen (``A`` = 3, inside the ``RING_SETTLE``
+                                  rule at the testbench's 16). In three trials
+                                  ``rst_n`` is low for one cycle, timed from
+                                  the first sample of the INV's req by the
+                                  neighbour, so that the ack comes as late as
+                                  it can. In 24 more, ``rst_n`` is low for four
+                                  cycles from 0 to 23 cycles after the INV
+                                  rises on ring_out. Its RESET must come back
+                                  and a sync must complete after each trial,
+                                  and no late ack may reach the instance after
+                                  its settle time
+``ring_clock_late_ack_outside``   The same neighbour at a quarter of the
+                                  frequency, where the rule asks for 28. In
+                                  six trials the one-cycle reset is timed from
+                                  the neighbour's first sample of req, so the
+                                  late ack reaches the instance in one of the
+                                  first three cycles after its settle time on
+                                  every seed. The ring model must report it as
+                                  a breach of the rule in every trial. Each
+                                  trial then resets the instance with
+                                  ring_out at rest, and its RESET must come
+                                  back and a sync complete
 ``ring_local_progress``           The last model node has a message ready whenever
                                   it has fewer than four unreturned and does not
                                   yield, and every node forwards at once. The
@@ -728,6 +748,12 @@ The harness has no metastability, so the least safe settles it finds (6 and
 margin for a synchronizer flop that resolves late. The harnesses have no
 late-committing receiver, so the term ``A`` of the rule is shown only by the
 top-level tests ``ring_clock_late_ack`` and ``ring_clock_late_ack_outside``.
+With the reset timed from the neighbour's first sample of req, the ring model
+printed the late ack 5 to 7 cycles after reset at half the frequency, well
+inside the settle time of 16, and 15 to 17 cycles after reset at a quarter,
+where each one was reported. These figures come from runs by hand of
+``ring_clock_late_ack`` on seed 44 and ``ring_clock_late_ack_outside`` on
+seeds 1 to 7, 45 and 1002.
 
 The same properties run in simulation. ``kt_power_sva`` holds the kt_power
 properties (``a_accept_from_request`` to ``a_apb_setup_first``, with the older

@@ -16,6 +16,7 @@ logic qch_acceptn_last = 1'b1;
 logic qch_deny_last = 1'b0;
 bit qch_idle_last = 1'b0;
 bit [2:0] qch_ring_raw_history = '0;
+bit [2:0] qch_quiet_history = '0;
 bit qch_pready_open_due = 1'b0;
 logic qch_access_last = 1'b0;
 
@@ -172,7 +173,14 @@ always @(posedge clk) begin
         end
         if (qch_ring_raw_history[2]) qch_fail("accepted before the ring links were at rest");
       end
-      if (deny_changed && qdeny) qch_denies++;
+      // QACTIVE covers every condition of an accept but ACCEPT_ENABLE and the ring levels of two
+      // edges before, so a deny after three quiet cycles with ACCEPT_ENABLE set is a fault
+      if (deny_changed && qdeny) begin
+        qch_denies++;
+        if (qch_quiet_history == 3'b111) begin
+          qch_fail("denied with QACTIVE low and ACCEPT_ENABLE set in the three cycles before");
+        end
+      end
     end else if (qch_answer_due >= 0 && longint'(cycle) >= qch_answer_due) begin
       if (!qch_answer_loose || longint'(cycle) >= qch_answer_due + 8) begin
         qch_fail("no answer to the last change of QREQn");
@@ -238,6 +246,9 @@ always @(posedge clk) begin
 
   qch_idle_last = idle_now && rst_n;
   qch_ring_raw_history = {qch_ring_raw_history[1:0], ring_raw};
+  qch_quiet_history = {
+    qch_quiet_history[1:0], rst_n && !qactive && !ring_raw && kt_ref_pkg::qch_accept_enable
+  };
   qch_access_last = apb_psel && apb_penable;
 end
 

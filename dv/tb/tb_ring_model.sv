@@ -163,12 +163,13 @@ module tb_ring_model #(
 
   // A test that places a neighbour outside the RING_SETTLE rule on purpose sets
   // expect_settle_breach. The late ack is then counted, and the link faults that follow it are
-  // shown without failing the test.
+  // shown without failing the test until the instance is reset again.
   bit expect_settle_breach = 1'b0;
   int unsigned settle_breaches = 0;
+  int breach_incarnation = -1;
 
   function automatic void violation(string message);
-    if (expect_settle_breach && settle_breaches != 0) begin
+    if (expect_settle_breach && breach_incarnation == incarnation) begin
       $display("INFO ring after the late ack: %s (neighbour cycle %0d)", message, ring_cycle);
       return;
     end
@@ -915,12 +916,21 @@ module tb_ring_model #(
   // outside the RING_SETTLE rule for its clock ratio and reaction time.
   longint instance_up = 0;
   bit ack_before_settle = 1'b0;
+  bit late_ack_shown = 1'b0;
 
   always @(posedge clk) begin
     if (!instance_rst_n) begin
       instance_up = 0;
+      late_ack_shown = 1'b0;
     end else begin
       instance_up++;
+      if (out_ack && ack_incarnation != incarnation && !late_ack_shown) begin
+        late_ack_shown = 1'b1;
+        if (own_clock) begin
+          $display("INFO %0d ring: ack of a handshake cut short by reset seen %0d cycles after it",
+                   cycle, instance_up - 1);
+        end
+      end
       if (instance_up == longint'(INSTANCE_SETTLE) - 1) ack_before_settle = out_ack;
       if (instance_up >= longint'(INSTANCE_SETTLE) && out_ack && !ack_before_settle &&
           ack_incarnation != incarnation) begin
@@ -934,6 +944,7 @@ module tb_ring_model #(
         ack_before_settle = 1'b1;
         if (expect_settle_breach) begin
           settle_breaches++;
+          breach_incarnation = incarnation;
           $display("INFO %0d ring: %s", cycle, report);
         end else begin
           violation(report);
@@ -1001,8 +1012,13 @@ module tb_ring_model #(
       case (offer_state)
         OFFER_IDLE: begin
           if (!ack_seen) cut_return_open = 1'b0;
+          // The ring_out side credits a forwarded message to the offer on ring_in, and at the
+          // edge where the null's ack is seen it can run after offering_null has fallen but before
+          // offer_state leaves OFFER_REQ. The offer cut short by our reset is marked done here so
+          // that it is never credited to the null.
           if (in_null_due && !ack_seen) begin
-            offering_null = 1'b1;
+            offering_null   = 1'b1;
+            offer_delivered = 1'b1;
             in_data <= offer_lead('0);
             offer_state <= OFFER_LEAD;
           end else if (head_ready(NODES - 1) && !ack_seen) begin

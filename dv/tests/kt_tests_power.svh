@@ -471,38 +471,80 @@ task automatic power_ring_clock_reset(real ratio);
   $display("INFO %0d neighbour resets and %0d instance resets", neighbour_resets, instance_resets);
 endtask
 
-// The instance is reset for one cycle a few cycles after its req rises on ring_out, while the
-// first model node has seen req and raises ack three of its cycles after it commits to the take,
-// whether or not req is still high. Each trial moves the reset one cycle later, so that the late
-// ack falls at every point of the instance's settle time. At half the instance's frequency that
-// neighbour is inside the RING_SETTLE rule of the testbench, so the instance must never take a
-// late ack for the ack of its null or RESET, and its RESET must come back and a sync complete
-// after each trial. At a quarter it is outside the rule, and the ring model must report the
-// first late ack that the instance could take, which ends the test.
+// Reset in which rst_n is sampled low at exactly one edge, the next but one after the call
+task automatic power_reset_one_edge();
+  rst_n_next <= 1'b0;
+  reset_register_mirror();
+  flush_scoreboard();
+  @(posedge clk);
+  rst_n_next <= 1'b1;
+  @(posedge clk);
+endtask
+
+// Sends an INV on ring_out and resets the instance from the first sample of its req by the
+// neighbour's synchronizer, whatever the phase of the two clocks. rst_n is sampled low at one
+// edge, 2 + delay edges after the first instance edge that follows the sample, which is as late
+// as the neighbour's ack can come.
+task automatic late_ack_reset_after_sample(int trial, int unsigned delay, output bit done);
+  bit seen;
+  int unsigned waited;
+  done = 1'b0;
+  write_command(1'b0, kt_ref_sync_pkg::OP_INV_VMID, '0, '0, fresh_vmid());
+  power_wait_link(2, 20000, seen);
+  if (!seen) begin
+    fail($sformatf("trial %0d: the INV never rose on ring_out", trial));
+    return;
+  end
+  waited = 0;
+  while (!ring.out_req_sync[0] && waited < 100) begin
+    @(posedge clk);
+    #1;
+    waited++;
+  end
+  if (!ring.out_req_sync[0]) begin
+    fail($sformatf("trial %0d: the neighbour never sampled ring_out req", trial));
+    return;
+  end
+  repeat (delay) @(posedge clk);
+  #1;
+  $display(
+      "INFO %0d trial %0d: one-cycle instance reset %0d cycles after the neighbour sampled req",
+      cycle, trial, delay);
+  power_reset_one_edge();
+  done = 1'b1;
+endtask
+
+// The first model node commits to a take on its first synchronized sample of req and raises ack
+// three of its cycles later, whether or not req is still high (A = 3). At half the instance's
+// frequency that neighbour is inside the RING_SETTLE rule of the testbench. Three trials reset
+// the instance as late as the neighbour's ack allows, from its first sample of req, and 24 more
+// reset it 0 to 23 cycles after req rises. The instance must never take a late ack for the ack
+// of its null or RESET, and its RESET must come back and a sync complete after each trial.
 localparam int LATE_ACK_OFFSETS = 24;
 
-task automatic ring_clock_late_ack(real ratio, bit outside);
+task automatic ring_clock_late_ack_inside(real ratio);
   set_neighbour_clock(ratio);
   ring_start();
   setup_world(1'b0, CTRL_ENABLE);
   ring.late_commit = 1'b1;
   ring.take_delay_min = 3;
   ring.take_delay_max = 3;
-  ring.expect_settle_breach = outside;
-  for (int offset = 0; offset < LATE_ACK_OFFSETS; offset++) begin
-    bit seen;
-    write_command(1'b0, kt_ref_sync_pkg::OP_INV_VMID, '0, '0, fresh_vmid());
-    power_wait_link(2, 20000, seen);
-    if (!seen) begin
-      fail($sformatf("offset %0d: the INV never rose on ring_out", offset));
-      continue;
-    end
-    repeat (offset) @(posedge clk);
-    $display("INFO %0d instance reset %0d cycles after ring_out req rose", cycle, offset);
-    tb_reset_keep_model(1);
-    if (outside) begin
-      repeat (40) @(posedge clk);
-      if (ring.settle_breaches != 0) break;
+  for (int trial = 0; trial < 3 + LATE_ACK_OFFSETS; trial++) begin
+    if (trial < 3) begin
+      bit done;
+      late_ack_reset_after_sample(trial, trial, done);
+      if (!done) break;
+    end else begin
+      bit seen;
+      write_command(1'b0, kt_ref_sync_pkg::OP_INV_VMID, '0, '0, fresh_vmid());
+      power_wait_link(2, 20000, seen);
+      if (!seen) begin
+        fail($sformatf("trial %0d: the INV never rose on ring_out", trial));
+        break;
+      end
+      repeat (trial - 3) @(posedge clk);
+      $display("INFO %0d instance reset %0d cycles after ring_out req rose", cycle, trial - 3);
+      tb_reset_keep_model(1);
     end
     setup_world(1'b0, CTRL_ENABLE);
     wait_unfenced();
@@ -511,18 +553,78 @@ task automatic ring_clock_late_ack(real ratio, bit outside);
     expect_sync_done(1'b0, 20000);
     wait_ring_idle();
   end
-  if (outside && ring.settle_breaches == 0) begin
-    fail($sformatf("no late ack was reported in %0d trials at ratio %0.2f", LATE_ACK_OFFSETS, ratio
-         ));
+endtask
+
+// At a quarter of the frequency the same neighbour is outside the rule, which asks for a
+// RING_SETTLE of 28 at A = 3. With the reset timed from the neighbour's first sample of req, the
+// late ack reaches the instance pins in one of the first three cycles after its settle time, and
+// the ring model must report it in every trial. The instance may lose its null or RESET to that
+// ack, which is the documented limit, so each trial ends with a reset while ring_out is at rest,
+// after which the RESET must come back and a sync complete.
+localparam int LATE_ACK_OUTSIDE_TRIALS = 6;
+
+task automatic ring_clock_late_ack_outside(real ratio);
+  set_neighbour_clock(ratio);
+  ring_start();
+  setup_world(1'b0, CTRL_ENABLE);
+  ring.late_commit = 1'b1;
+  ring.take_delay_min = 3;
+  ring.take_delay_max = 3;
+  ring.expect_settle_breach = 1'b1;
+  for (int trial = 0; trial < LATE_ACK_OUTSIDE_TRIALS; trial++) begin
+    bit done;
+    int unsigned breaches;
+    int unsigned delay;
+    int unsigned quiet;
+    int unsigned waited;
+    delay = trial % 3;
+    breaches = ring.settle_breaches;
+    late_ack_reset_after_sample(trial, delay, done);
+    if (!done) break;
+    repeat (40) @(posedge clk);
+    if (ring.settle_breaches == breaches) begin
+      fail($sformatf(
+           "trial %0d: no late ack was reported with the reset %0d cycles after the sample at ratio %0.2f",
+           trial,
+           delay,
+           ratio
+           ));
+    end
+    $display("INFO %0d trial %0d: instance %s after the late ack", cycle, trial,
+             ring.instance_fenced ? "still fenced" : "unfenced");
+
+    // Recovery from a reset with ring_out at rest at both ends, so that no ack of ours is late
+    quiet  = 0;
+    waited = 0;
+    while (quiet < 64 && waited < 20000) begin
+      @(posedge clk);
+      #1;
+      waited++;
+      if (ring_out_req || ring_out_ack || ring.out_req_sync != '0) quiet = 0;
+      else quiet++;
+    end
+    if (quiet < 64) begin
+      fail($sformatf("trial %0d: ring_out never came to rest after the late ack", trial));
+      break;
+    end
+    tb_reset_keep_model(20);
+    setup_world(1'b0, CTRL_ENABLE);
+    wait_unfenced();
+    if (ring.instance_fenced) break;
+    write_command(1'b0, kt_ref_sync_pkg::OP_SYNC);
+    expect_sync_done(1'b0, 20000);
+    wait_ring_idle();
   end
+  $display("INFO %0d late acks reported in %0d trials", ring.settle_breaches,
+           LATE_ACK_OUTSIDE_TRIALS);
 endtask
 
 task automatic test_ring_clock_late_ack();
-  ring_clock_late_ack(0.5, 1'b0);
+  ring_clock_late_ack_inside(0.5);
 endtask
 
 task automatic test_ring_clock_late_ack_outside();
-  ring_clock_late_ack(0.25, 1'b1);
+  ring_clock_late_ack_outside(0.25);
 endtask
 
 task automatic test_ring_clock_quarter();
@@ -550,6 +652,22 @@ task automatic power_qch_start();
     client_read(i % PORTS, 4'd0, windows[i].base, 8'd0, {1'b0, windows[i].world, 1'b1},
                 windows[i].sid);
   wait_quiet();
+endtask
+
+// Waits until QACTIVE has been low for the given number of edges, which the interface's idle
+// condition implies
+task automatic power_wait_qactive_low(int unsigned edges, int unsigned max_cycles, output bit idle);
+  int unsigned low;
+  int unsigned waited;
+  low = 0;
+  waited = 0;
+  while (low < edges && waited < max_cycles) begin
+    @(posedge clk);
+    #1;
+    waited++;
+    low = qactive ? 0 : low + 1;
+  end
+  idle = low >= edges;
 endtask
 
 task automatic power_hit(int port, bit write);
@@ -694,6 +812,7 @@ task automatic test_qch_stop_ring_traffic();
   bit done;
   int unsigned forwarded_start;
   int unsigned forwarded;
+  int unsigned ring_in_wakes;
   set_neighbour_clock(0.25);
   power_qch_start();
   set_backpressure(10);
@@ -721,13 +840,39 @@ task automatic test_qch_stop_ring_traffic();
   join
   wait_quiet(2000000);
   wait_ring_idle();
+  $display("INFO under traffic: %0d stops, %0d woken by ring_in req, %0d by other inputs,",
+           qcc_stops, qcc_ring_in_wakes, qcc_wakes - qcc_ring_in_wakes);
+  $display("INFO %0d restarted by the controller's own limit, %0d cycles stopped",
+           qcc_timed_restarts, qcc_stop_cycles);
+
+  // The traffic can keep the instance busy through the whole noise, so the noise goes on with
+  // the clients and software quiet and each request waits for QACTIVE to stay low. The gaps are
+  // shorter than the controller's own limit, so a stop accepted before the last message is ended
+  // by ring_in req.
+  ring_in_wakes = qcc_ring_in_wakes;
+  done = 1'b0;
+  fork
+    begin
+      neighbour_noise(12, 200, 600);
+      done = 1'b1;
+    end
+    while (!done) begin
+      bit accepted;
+      bit idle;
+      power_wait_qactive_low(8, 4000, idle);
+      if (idle && !done) qcc_request(accepted);
+    end
+  join
+  wait_quiet(2000000);
+  wait_ring_idle();
   check_changes_covered();
   forwarded = ring.forwarded_by_instance[1] + ring.forwarded_by_instance[2] - forwarded_start;
-  $display("INFO %0d stops, %0d woken by ring_in req, %0d by other inputs, %0d restarted by the",
+  $display("INFO in all: %0d stops, %0d woken by ring_in req, %0d by other inputs, %0d restarted",
            qcc_stops, qcc_ring_in_wakes, qcc_wakes - qcc_ring_in_wakes, qcc_timed_restarts);
-  $display("INFO controller's own limit, %0d cycles stopped, %0d messages forwarded",
+  $display("INFO by the controller's own limit, %0d cycles stopped, %0d messages forwarded",
            qcc_stop_cycles, forwarded);
-  if (qcc_ring_in_wakes == 0) fail("no stop was ended by ring_in req");
+  if (qcc_ring_in_wakes == ring_in_wakes)
+    fail("no stop of the quiet noise was ended by ring_in req");
 endtask
 
 // ACCEPT_ENABLE clear denies, traffic runs while denied, and a reset returns the channel to RUN
@@ -1024,9 +1169,25 @@ task automatic test_qch_random();
   wait_quiet(2000000);
   wait_ring_idle();
   check_changes_covered();
-  $display("INFO %0d accepts, %0d denies, %0d stopped cycles", qch_accepts, qch_denies,
-           qch_stopped_cycles);
-  if (qch_accepts == 0 || qch_denies == 0) fail("the loop did not see both an accept and a deny");
+  $display("INFO under traffic: %0d accepts, %0d denies, %0d stopped cycles", qch_accepts,
+           qch_denies, qch_stopped_cycles);
+  if (qch_denies == 0) fail("no request under traffic was denied");
+
+  // The forwarded SYNCs can keep the instance busy through the whole loop, so the accepts are
+  // also asked for once the traffic is over, each after QACTIVE has stayed low
+  for (int request = 0; request < 4; request++) begin
+    bit accepted;
+    bit idle;
+    power_wait_qactive_low(8, 20000, idle);
+    if (!idle) begin
+      fail("QACTIVE stayed high after the traffic");
+      break;
+    end
+    qch_request(accepted);
+    qch_expect(accepted, 1'b1, $sformatf("idle request %0d after the traffic", request));
+    repeat ($urandom_range(200)) @(posedge clk);
+    qch_release();
+  end
 endtask
 
 // Test mode

@@ -486,15 +486,14 @@ Tests and proofs
   client's read channel is in order. Page P + 1 of each stream's first page
   also walks on demand, since a prefetch of P + 2 never covers it. A whole
   frame spreads these over about 1.3 million address cycles.
-- `ring_clock_late_ack_outside` fails on seed 45 (its seed in
-  `dv/tests/tests.list`, listed in `dv/tests/known_issues.list`) and on seed
-  1002. The test puts the ring_in neighbour outside the `RING_SETTLE` rule
-  and expects the ring model to report a late ack, but on these seeds none of
-  its 24 trials gives one, although the neighbour takes every INV. Seeds 1 to
-  6, 1001 and 1003 report it. The sender now raises req a cycle after it
-  loads its data and only with its synchronized ack low, which moves the
-  window, and why the late ack misses the model's report on these seeds is
-  not established.
+- Under the traffic of `qch_random` and `qch_stop_ring_traffic` the
+  instance can hold forwarded SYNCs for drains of 6,000 to 14,000 cycles, and
+  on some seeds (`qch_random` 40, `qch_stop_ring_traffic` 1025 on an earlier
+  tree) it was busy at every request of the traffic phase. Both tests
+  therefore end with requests made once the traffic is quiet and QACTIVE has
+  stayed low for 8 cycles, which must be accepted. An accept under traffic,
+  or a stop ended by ring_in req while the clients work, is counted but not
+  required. Why the drains last that long is not established.
 - `ring_clock_triple` seed 1009 once reported that the instance forwarded
   the RESET of its ring_in neighbour after dropping an INV of that neighbour.
   The directed test `ring_in_reset_null_ack` gives the same report on every
