@@ -616,4 +616,5 @@ release, and the case is in the test plan for that part.
        state left the handshake, and credit the forwarded INV to the stale
        offer a second time. Starting a null now marks the cut offer as done.
        The design was not at fault.
-     - ``ring_clock_quarter`` seed 1022
+     - ``ring_clock_quarter`` seed 1022, and every ring test over seeds 1001
+       to 1025 (``make regress``)

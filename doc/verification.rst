@@ -399,7 +399,7 @@ kept in ``build/regress/seeds.txt``. For example, a sweep of
 .. code-block:: text
 
    test                          runs failed    CPU  failed seeds
-   qch_stop_ring_traffic           25      5     11  1012 1014 1023 1024 1025
+   qch_stop_ring_traffic           25      0      5
 
 A seed whose run was not built, timed out or crashed is marked
 ``(unfinished)``, and a seed whose failure an entry of the known issues
@@ -748,12 +748,11 @@ The harness has no metastability, so the least safe settles it finds (6 and
 margin for a synchronizer flop that resolves late. The harnesses have no
 late-committing receiver, so the term ``A`` of the rule is shown only by the
 top-level tests ``ring_clock_late_ack`` and ``ring_clock_late_ack_outside``.
-With the reset timed from the neighbour's first sample of req, the ring model
-printed the late ack 5 to 7 cycles after reset at half the frequency, well
-inside the settle time of 16, and 15 to 17 cycles after reset at a quarter,
-where each one was reported. These figures come from runs by hand of
-``ring_clock_late_ack`` on seed 44 and ``ring_clock_late_ack_outside`` on
-seeds 1 to 7, 45 and 1002.
+Over seeds 1001 to 1025 of ``make regress``, the ring model printed the late
+acks of ``ring_clock_late_ack`` at most 8 cycles after reset, well inside the
+settle time of 16, and those of the timed trials of
+``ring_clock_late_ack_outside`` 15 to 18 cycles after reset, where all 150
+were reported as breaches.
 
 The same properties run in simulation. ``kt_power_sva`` holds the kt_power
 properties (``a_accept_from_request`` to ``a_apb_setup_first``, with the older
