@@ -395,8 +395,9 @@ arrival plus the margin) with a minimum of 35 ps.
 
 We ran `make budgets` on the netlist of a full `make synth SYNTH_THREADS=2`
 of this release's RTL. It derived 315 port groups from the full design, and
-all 315 fit. The tightest is the L2's fill into the micro-TLB of port 2
-(arriving at 801.1 ps), which leaves 132.1 ps beyond the margin. 34 groups keep
+all 315 fit. The tightest is the path from `apb_psel` through kt_power to
+`qactive`, which leaves 161.9 ps beyond the margin, and the L2's fill into
+the micro-TLBs arrives at 493.5 ps with 439.7 ps to spare. 34 groups keep
 the flat share of a client port (30% of the period, 5% as the minimum). Most
 are constant (tie cells, such as the `busy` inputs of kt_inv and the fixed AW
 fields of the table port) or read by no unit (such as the ports' `written`
