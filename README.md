@@ -131,9 +131,9 @@ whole CI run.
 | Raster trace, 4 KiB pages at both stages: hit rate, SRAM bank (macro) enables, stalls | none | 50.84%, 0.631 (2.41), 92.8% | `make test` (raster_4k_s2) |
 | Four first translations of uncached streams on four ports, stages off, 250-cycle memory | within L + 32 cycles | 277 cycles, bound 283 (L = 251) | `make test` (desc_overlap) |
 | Secure-world flush with both queues full and ring traffic, normal entries kept | within 32 cycles | no secure entry used by the earliest probe, 2 cycles after the write, and no normal entry lost | `make test` (secure_flush_target, dr13_queued_flush, dr21_flush_stopped_ring) |
-| Clock on ASAP7, slow corner, before placement | 425 MHz | met, worst slack +323.4 ps, on the RTL before this release's changes (see Synthesis) | `make synth` |
+| Clock on ASAP7, slow corner, before placement | 425 MHz | met, worst slack +311.9 ps (see Synthesis) | `make synth` |
 | Clock on ASAP7 after routing, slow and fast corner, setup and hold | 425 MHz, no negative slack | met in kt_regs, kt_power, kt_fault and kt_inv_node, worst slack +3.2 ps (setup, kt_power, WC), other units not yet laid out (see Layout) | `make pnr` |
-| Cells of the full-size design, with the way macros | none | 601,397 and 8 `fakeram7_128x64`, on the RTL before this release's changes | `make synth` |
+| Cells of the full-size design, with the way macros | none | 605,492 and 8 `fakeram7_128x64` | `make synth` |
 | Line, branch and cover-point coverage of the RTL | 90% of lines and branches, every cover point | lines 99.9% (1,564 of 1,566), branches 96.7% (4,796 of 4,960), cover points 134 of 134 in every instance | `make coverage` |
 | SymbiYosys proofs of the queues, drains, fault writer, Q-Channel, ring table, ring link and L2 superpage clear queue | pass | 14 of 15 harnesses proved, with the structural check of kt_power's one ring sample, the command queues also at the reduced size and the link at clock ratios up to 2 and up to 4; `kt_ring_link` proves data stability and at most one take, and fails its two listed handshake properties with free clock ratios (see known issues) | `make formal` |
 | Seed sweep of the ring tests, seeds 1001 to 1025 | every seed passes, 25 seeds per test | Every ring test (the ring and sync lines of the suite, the four ring clock tests, `ring_in_reset_null_ack`, `qch_stop_ring_traffic` and `reset_neighbour_links`) and `qch_random`, 25 seeds each in one run with `REGRESS_TESTS` set to them and `REGRESS_REDUCED=0`: 500 runs, 0 failed. The run before the ring model fix of DR-57 failed only `ring_clock_quarter` 1022, through that fault. The gate-level part of the same run passed 25 of 25 (`tb_l2tlb` cases and `gate_ctx_reuse`) | `make regress` |
@@ -238,34 +238,32 @@ check passes with 89,117 flops, 78,164 of them without reset in 156 listed
 arrays, and 33 copies of read pointers and of kt_fault's `burst_world_q`
 proved.
 
-We last ran `make synth SYNTH_THREADS=2` on the full-size RTL before the
-L2 clear queue, the packed reset arrays and every RTL change of this
-release (see the design review, DR-42 to DR-51), and it has not been rerun.
-It gave 601,397 cells (86,190 µm²) with the eight
-`fakeram7_128x64` way macros. The seven clock gates are `ICGx1_ASAP7_75t_R`
-cells, there is no other latch, and Yosys's check found no undriven,
-multiply driven or looped net. 425 MHz is met at the slow corner with a
-worst slack of +323.4 ps and no negative slack, with the `node_id` strap and
-`rst_n` cut from timing. The run took 2 hours 4 minutes on a shared 8-core
-machine. The first attempt of its timing step stopped on the ring node's
-`in_reset_q`, a flop that samples only `rst_n`, as an unconstrained
-endpoint. `syn/timing.tcl` now accepts such a flop, and the timing step was
-rerun alone on the same netlist.
+We ran `make synth SYNTH_THREADS=2` on this release's RTL. It gave 605,492
+cells (86,665 µm²) with the eight `fakeram7_128x64` way macros. The seven
+clock gates are `ICGx1_ASAP7_75t_R` cells, there is no other latch, and
+Yosys's check found no undriven, multiply driven or looped net. 425 MHz is
+met at the slow corner with a worst slack of +311.9 ps and no negative slack,
+with the `node_id` strap cut from timing and `rst_n` at the arrival of the
+interface's reset timing. The run took 62 minutes on a shared 8-core machine.
+Its netlist is the one that `make budgets` read for the budgets now in
+`syn/constraints.sdc`.
 
 | Unit | Cells | Worst slack | Logic levels | Worst path |
 |---|---|---|---|---|
-| kt_top glue | 46 | +323.4 ps | 3 | `ring_out_ack` to `qactive` |
-| kt_inv | 8,032 | +768.6 ps | 14 | `apb_paddr[5]` to the command input register |
-| kt_utlb, port 0 to 3 | 95,178 to 96,529 each | +834.3 to +909.8 ps | 28 to 33 | kt_inv's context command or apply register to the install slot or write queue |
+| kt_top glue | 45 | +311.9 ps | 3 | `apb_psel` to `qactive` |
+| kt_power | 127, 7 of them clock gates | +545.8 ps | 1 | `ring_out_ack` to the ring level synchronizer |
+| kt_inv_ring | 4,690 | +545.9 ps | 1 | `ring_out_ack` to the sender's ack synchronizer |
+| kt_inv | 7,672 | +768.7 ps | 14 | `apb_paddr[5]` to the command input register |
+| kt_utlb, port 0 to 3 | 94,960 to 96,443 each | +838.1 to +906.5 ps | 28 to 31 | kt_inv's context command or apply register, or an L2 flop, to the install slot, the L2 request register or the write queue |
 | kt_regs | 2,540 | +948.0 ps | 11 | `apb_paddr[8]` to a world register |
-| kt_l2tlb | 106,160 | +1,077.0 ps | 25 | kt_inv's apply register to the superpage LRU |
-| kt_ptw with kt_pwc | 63,910 | +1,132.3 ps | 24 | an L2 flop to the walk slot information |
-| kt_power | 133, 7 of them clock gates | +1,184.4 ps | 4 | `ring_out_ack` to `ports_open` |
-| kt_inv_ring | 4,408 | +1,308.1 ps | 24 | kt_inv's command register to the slot table |
-| kt_fault | 9,294 | +1,314.3 ps | 7 | `t_bid[2]` to a fault queue producer index |
-| kt_ctx | 24,257 | +1,361.2 ps | 20 | the walker's answer index to a port's written flag |
+| kt_l2tlb | 109,053 | +1,167.5 ps | 24 | a copy of the miss queue's read pointer to the request table |
+| kt_ptw with kt_pwc | 64,159 | +1,181.2 ps | 24 | the same L2 flop to the walk slot information |
+| kt_fault | 9,382 | +1,320.9 ps | 8 | `t_bid[2]` to a fault queue producer index |
+| kt_ctx | 24,270 | +1,402.6 ps | 19 | the walker's answer index to a port's written flag |
 
-The previous release's run, with the behavioural clock gates, before the area
+The ring ports of kt_power and kt_inv_ring are held to a quarter period by the
+ring link rule, which gives their single-level paths the smallest slack
+inside the units. The previous release's run, with the behavioural clock gates, before the area
 cuts of the L2, the walker and the micro-TLB, and with kt_power, kt_inv and
 the micro-TLB's glue flattened into the top level, gave 710,761 cells and
 +226.2 ps. An earlier run, before kt_inv registered its broadcast, failed
