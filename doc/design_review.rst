@@ -655,3 +655,21 @@ release, and the case is in the test plan for that part.
      - medium
      - None in this release. The case is listed as a known issue.
      - ``l2_hit_four_ports`` (top, measured, listed)
+   * - DR-60
+     - The round-robin picks of the walker and the prefetch age of the L2
+       arbiter lengthened input paths of both units. With the port budgets
+       of ``syn/constraints.sdc``, ``make synth SYNTH_TOP=kt_ptw`` went from
+       +52.9 ps to -53.0 ps (``walk.req`` through the attach compare into
+       the slot contents) and ``SYNTH_TOP=kt_l2tlb`` from -211.5 ps to
+       -285.6 ps (the port request valids through the grant and the context
+       compare to the tag allocation).
+     - medium
+     - The lowest free walk slot takes every offered request, and the attach
+       compare steers only its valid bit, the join and ``walk.req_ready``.
+       The L2 context table compares the context of every port and of the
+       install ahead of the grant, which only selects a result, and the
+       apply joins the stale marks of the fill and the walk request in their
+       last gate. The picks and the age rules are unchanged.
+     - ``make synth SYNTH_TOP=kt_ptw`` and ``SYNTH_TOP=kt_l2tlb``, ``tb_ptw``,
+       ``tb_l2tlb`` at the full and gate-level sizes, proofs
+       ``kt_l2tlb_arb`` and ``kt_l2tlb_super``
