@@ -544,7 +544,10 @@ Tests and proofs
   of a cleared entry. At the reduced size four older `tb_utlb` cases
   (hit_latency, l2_hit_latency, dr02_same_cycle, inv_stale) and two `tb_ptw`
   cases (desc, desc_overlap) fail on fixed page counts and IDs that assume
-  the full sizes. That run is outside CI.
+  the full sizes. Twelve `tb_regs` cases fail there too, because they expect
+  8 free entries in CMD_STATUS and the reduced command queue holds 4, and so
+  does `tb_ctx` (ctx_both_worlds, "streams 20 to 29 not one slot each"),
+  whose cause was not traced. That run is outside CI.
 - The secure-flush measurement bounds the clear time by its earliest probe,
   2 cycles after the write, rather than giving the exact cycle.
 - Mutants m10 and m12 survive their tests and are waived with reasons in
@@ -553,15 +556,33 @@ Tests and proofs
   walk caches were rewritten, and m02 when the micro-TLB's searches became
   one, and m31 and m32 were drawn in their places.
 - On the reduced-size build syncs do not complete while client traffic
-  goes on. On this release's RTL, 15 of the 16 runs of `rand_inv_sync`,
-  `qch_random`, `ring_clock_quarter`, `ring_clock_triple`,
-  `reset_neighbour_links` and `qch_stop_ring_traffic` fail on it (a sync of
-  the first round does not complete, a neighbour's RESET does not come back,
-  or no stop is ended by a ring req), as 16 of 92 runs did before this
-  release's fair picks and prefetch ages. The instance holds a forwarded SYNC
-  for a median of 13,586 cycles there against 28 at full size, so the work of
-  a left epoch stays open under traffic at the reduced sizes. Which unit
-  holds it is not found. This run is part of `make regress`, outside CI.
+  goes on. In `make test KT_SIM_F=syn/reduced/kt_sim.f`, 13 of the 16 runs of
+  `rand_inv_sync`, `qch_random`, `ring_clock_quarter`, `ring_clock_triple`,
+  `reset_neighbour_links` and `qch_stop_ring_traffic` fail (a sync of the
+  first round does not complete, a neighbour's RESET does not come back, or
+  no stop is ended by a ring req), and only `ring_clock_triple` (both seeds)
+  and `ring_clock_quarter` seed 102 pass. Built without coverage, as
+  `make regress` runs it, 11 of the 16 fail, and so does `gated_test_enable`
+  seed 41 (a Q-Channel request with test_enable high is denied), which
+  passes with coverage and was not traced. No unit holds a drain for work
+  it need not wait for. The open count of the left epoch is that of the
+  ports' pending queues, which are full at every bump (8 requests per
+  direction and port), and most of those requests need a walk. The tests
+  use 14 contexts and streams, more than the reduced L2 context table (4
+  tags) and descriptor cache (4 entries) hold, and the ring noise
+  invalidates often enough that most walks end stale and fill no cache.
+  Four walk slots answer 23 to 87 walks per drain, averaging 640 to 1,370
+  cycles each, so the 17 to 93 older requests take 5,500 to 18,500 cycles
+  to leave, while at most 20 newer ones finish ahead of them. In
+  `rand_inv_sync` and `qch_random` the ring noise sends a SYNC about every
+  1,100 cycles for 50,000 to 60,000 cycles, and the two-slot forward buffer
+  lets at most two SYNCs share a bump, so the SYNCs queue at the neighbours
+  and the instance's own SYNC waits behind them for longer than the 200,000
+  cycles the tests allow. The other failing runs also wait on SYNCs held
+  for their drains, but they were not traced further. We measured the drain
+  figures with temporary monitors in a reduced-size build without coverage
+  running `rand_inv_sync` seed 31, and removed them afterwards. This run is
+  part of `make regress`, outside CI.
 - `make model` took 384 s for the ring model, past the five minutes we aim
   for. Only the link model was rerun on this release, after the sender's
   load and req became separate steps. The ring model
@@ -603,6 +624,27 @@ Design
   cycles after the last older client request completes under 50 to 400
   cycles of memory latency. The ring tests allow a neighbour's RESET 200,000
   cycles to come back, a test budget and not a figure of the specification.
+- Under the random traffic and ring noise of the ring and Q-Channel tests a
+  drain lasts as long as the walker takes to serve the older requests. At
+  the bump of a drain longer than 5,000 cycles, 14 to 123 client requests of
+  the left epoch are outstanding, most of them L2 misses. Cold nested walks
+  read 10 to 15 PTEs at 50 to 400 cycles each and take 1,800 to 3,900
+  cycles, and walks that end stale fill no walk cache, so the eight slots
+  mostly answer 45 to 90 walks in such a drain, which takes 5,000 to 12,000
+  cycles. The round-robin picks of the pending slots and of the L2 let newer
+  misses of other slots and ports through the walker before the last older
+  one, which lengthens some drains (one drain of `qch_random` seed 40 waited
+  9,370 cycles for 34 older requests while 64 walks were answered). Each
+  such wait is bounded by one turn of each pick, which we argue from the
+  RTL and did not measure. Once the traffic ends the held SYNCs drain in a
+  cycle or two each. One drain of `ring_clock_triple` seed 1009, after its
+  round's traffic had ended, waited 6,378 cycles for four reads of one ID on
+  one port while the walker answered only three walks of about 2,500 cycles
+  each, and why those walks ran one after another was not traced. These
+  figures come from temporary monitors in builds without coverage running
+  `rand_inv_sync` seed 31, `qch_random` seed 40, `ring_clock_triple` seed
+  1009 and `qch_stop_ring_traffic` seed 1025, whose random initial values
+  differ from those of `make test`.
 - A request that fails its access check on a cached or fresh entry is
   re-walked every time, because faults are not cached.
 - With 4 KiB pages at both stages the walker, not the micro-TLB, bounds the
