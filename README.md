@@ -196,7 +196,16 @@ seven clock-gating cells and no other latch.
 
 `make synth SYNTH_TOP=<unit>` synthesizes one unit alone with the port
 budgets that `make budgets` wrote for it into `syn/constraints.sdc` (see
-Layout). The figures below all come from the full design.
+Layout). The three largest units meet 425 MHz alone
+with the budgets now in `syn/constraints.sdc`:
+
+| Unit | Cells | Worst slack | Logic levels | Worst path | Flop to flop | Make target |
+|---|---|---|---|---|---|---|
+| kt_utlb | 98,396 | +137.0 ps | 30 | `ctx.desc_fill` to the write queue's request | +489.1 ps | `make synth SYNTH_TOP=kt_utlb` |
+| kt_l2tlb | 108,858 | +444.2 ps | 7 | `inv.cmd` through the fill's stale mark to `ports[2].fill` | +911.3 ps | `make synth SYNTH_TOP=kt_l2tlb` |
+| kt_ptw with kt_pwc | 68,543 | +740.0 ps | 12 | `walk.req` through the attach compare to `walk.req_ready` | +1,188.2 ps | `make synth SYNTH_TOP=kt_ptw` |
+
+The other figures of this section come from the full design.
 
 Every run ends with a reset check (`scripts/reset_check.py`). A flop without
 reset fails it unless its array is listed in `syn/unreset.list` with the
@@ -246,7 +255,9 @@ met at the slow corner with a worst slack of +311.9 ps and no negative slack,
 with the `node_id` strap cut from timing and `rst_n` at the arrival of the
 interface's reset timing. The run took 62 minutes on a shared 8-core machine.
 Its netlist is the one that `make budgets` read for the budgets now in
-`syn/constraints.sdc`.
+`syn/constraints.sdc`. The run was made with the reset check from before the
+copy proofs, which failed on the 33 copies, and the present check was then run
+by hand on the same netlist and passed.
 
 | Unit | Cells | Worst slack | Logic levels | Worst path |
 |---|---|---|---|---|
@@ -775,27 +786,14 @@ Area, synthesis and layout
   from another branch of the tree, makes the reset paths through the gated
   unit outputs miss their budgets. The figure was taken from a hand-run
   OpenSTA timing of one ASAP7 flop and inverter, not from a layout.
-- `make synth SYNTH_TOP=<unit>` with the port budgets of
-  `syn/constraints.sdc` misses 425 MHz for kt_l2tlb (-285.6 ps, from
-  `ports[0].req_valid` through arbitration and the context compare to the tag
-  allocation, and -211.5 ps on the RTL before this release) and for kt_utlb
-  (-447.5 ps, on paths from the `l2.fill` input budget). Their worst
-  flop-to-flop slacks are +693.1 and +533.2 ps. Those runs used the budgets
-  of the failing `make budgets` run with `rst_n` at a client port's share,
-  not the ones now in `syn/constraints.sdc`, and the full design, whose synthesis
-  meets 425 MHz with every unit at +834 ps or more, was last synthesized
-  before this release's RTL changes. kt_power (+49.0 ps, and +161.9 ps with
-  the budgets now in `syn/constraints.sdc`) and kt_inv with its ring node
-  (+481.3 ps) meet it alone.
 - The reset check of a unit run has been run on this release's RTL for
-  kt_power and kt_fault only, and on the netlists of unit runs of kt_l2tlb
-  and kt_ptw made from work in progress on those units. A register behind a
+  kt_power, kt_fault, kt_l2tlb, kt_ptw and kt_utlb. A register behind a
   unit output that Yosys names after its own wire in a unit run, and after
   the port in the full design, fails a unit run until its second name is
-  listed, as kt_fault's two table port registers and kt_ptw's `ar_addr`
-  were. kt_inv was checked only in the synthesized netlist of its layout run
-  with the ring node, and kt_ctx, kt_regs and the micro-TLB have had no unit
-  run with this check.
+  listed, as kt_fault's two table port registers, kt_ptw's `ar_addr` and the
+  micro-TLB's `write_error_done_index` were. kt_inv was checked only in the
+  synthesized netlist of its layout run with the ring node, and kt_ctx and
+  kt_regs have had no unit run with this check.
 - The minimum input delays are the earliest arrivals of the full design with
   ideal clocks and no margin, so the hold budgets assume that the units'
   clock trees are balanced against each other at the top level. The gated
