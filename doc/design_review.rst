@@ -10,8 +10,8 @@ links and turns added DR-24 to DR-28, and the area cut of the L2 and the walk
 caches added DR-29. A review of the closure work added DR-30 to DR-40, the shared search of
 the micro-TLB added DR-41, and the budget, gate-level and seed runs that
 followed added DR-42 to DR-46. Verification of the closure work added DR-47
-to DR-52, and the runs toward the release that followed added DR-53 to
-DR-60. The table keeps each
+to DR-52, and the runs toward the release that followed added DR-54 to
+DR-59. The table keeps each
 failing case, its severity, the fix now in the design and the test or run
 that covers it. "Not covered yet" means that the part is not built in this
 release, and the case is in the test plan for that part.
@@ -655,7 +655,7 @@ release, and the case is in the test plan for that part.
      - medium
      - None in this release. The case is listed as a known issue.
      - ``l2_hit_four_ports`` (top, measured, listed)
-   * - DR-60
+   * - DR-59
      - The round-robin picks of the walker and the prefetch age of the L2
        arbiter lengthened input paths of both units. With the port budgets
        of ``syn/constraints.sdc``, ``make synth SYNTH_TOP=kt_ptw`` went from
