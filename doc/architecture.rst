@@ -166,7 +166,7 @@ last of them is valid downstream in cycle 9, one over the budget. With one
 invalidation applying while they wait, the last takes 10 cycles, which
 matches one cycle of a superpage clear on the comparators.
 ``l2_hit_four_ports`` of ``make test`` measures both, and the case is a known
-issue (design review DR-58). No lookup enters while the misses waiting for
+issue (design review DR-57). No lookup enters while the misses waiting for
 the walker and the lookups in the pipeline fill the four-entry miss queue.
 
 The arbiter grants one operation per cycle. Demand lookups of the four ports

@@ -10,8 +10,8 @@ links and turns added DR-24 to DR-28, and the area cut of the L2 and the walk
 caches added DR-29. A review of the closure work added DR-30 to DR-40, the shared search of
 the micro-TLB added DR-41, and the budget, gate-level and seed runs that
 followed added DR-42 to DR-46. Verification of the closure work added DR-47
-to DR-52, and the runs toward the release that followed added DR-54 to
-DR-59. The table keeps each
+to DR-52, and the runs toward the release that followed added DR-53 to
+DR-58. The table keeps each
 failing case, its severity, the fix now in the design and the test or run
 that covers it. "Not covered yet" means that the part is not built in this
 release, and the case is in the test plan for that part.
@@ -585,7 +585,7 @@ release, and the case is in the test plan for that part.
        cover point that is not listed.
      - ``make test`` and ``make coverage``, each checked with a planted
        failure
-   * - DR-54
+   * - DR-53
      - ``make budgets`` failed on 31 port groups. Each lay on a path from
        ``rst_n`` through a unit output gated with ``rst_n`` (the L2's fill
        valid into the micro-TLBs), with 64.6 ps or more of slack in the full
@@ -597,7 +597,7 @@ release, and the case is in the test plan for that part.
        to 235 ps after the clock edge, and the SDC gives it that arrival.
        The margin and the clock are unchanged.
      - ``make budgets`` (all 315 groups fit)
-   * - DR-55
+   * - DR-54
      - The reset check of ``make synth`` failed every unit run, because
        ``syn/unreset.list`` named arrays by their paths inside the units as
        Yosys kept them in the full design. ``make synth-gate`` failed it on
@@ -611,7 +611,7 @@ release, and the case is in the test plan for that part.
        is low.
      - ``make synth SYNTH_TOP=kt_power`` and ``kt_fault``, ``make
        synth-gate``, each failing on a planted missing reset in a copy
-   * - DR-56
+   * - DR-55
      - ``ring_clock_late_ack_outside`` reset the instance for four cycles at
        0 to 23 cycles after its req rose. With a four-cycle reset the late
        ack passes the settle time only when ``rst_n`` is first sampled low at
@@ -629,7 +629,7 @@ release, and the case is in the test plan for that part.
        three trials timed this way.
      - ``ring_clock_late_ack_outside`` and ``ring_clock_late_ack`` over seeds
        1001 to 1025 (``make regress``)
-   * - DR-57
+   * - DR-56
      - ``ring_clock_quarter`` seed 1022: the ring_in neighbour is reset for
        3 of its cycles in link phase 1, and 190 cycles later the ring model
        reports that the instance forwarded the neighbour's RESET after
@@ -644,7 +644,7 @@ release, and the case is in the test plan for that part.
        The design was not at fault.
      - ``ring_clock_quarter`` seed 1022, and every ring test over seeds 1001
        to 1025 (``make regress``)
-   * - DR-58
+   * - DR-57
      - Ports 0 to 3 miss their micro-TLBs in the same cycle on pages held in
        the L2. The arbiter grants one lookup a cycle, in cycles 2 to 5, so
        the four requests are valid downstream 6, 7, 8 and 9 cycles after the
@@ -655,7 +655,7 @@ release, and the case is in the test plan for that part.
      - medium
      - None in this release. The case is listed as a known issue.
      - ``l2_hit_four_ports`` (top, measured, listed)
-   * - DR-59
+   * - DR-58
      - The round-robin picks of the walker and the prefetch age of the L2
        arbiter lengthened input paths of both units. With the port budgets
        of ``syn/constraints.sdc``, ``make synth SYNTH_TOP=kt_ptw`` went from
