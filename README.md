@@ -196,14 +196,19 @@ seven clock-gating cells and no other latch.
 
 `make synth SYNTH_TOP=<unit>` synthesizes one unit alone with the port
 budgets that `make budgets` wrote for it into `syn/constraints.sdc` (see
-Layout). The three largest units meet 425 MHz alone
-with the budgets now in `syn/constraints.sdc`:
+Layout). Every unit meets 425 MHz alone with the budgets
+now in `syn/constraints.sdc`, and passes its reset check:
 
 | Unit | Cells | Worst slack | Logic levels | Worst path | Flop to flop | Make target |
 |---|---|---|---|---|---|---|
 | kt_utlb | 98,396 | +137.0 ps | 30 | `ctx.desc_fill` to the write queue's request | +489.1 ps | `make synth SYNTH_TOP=kt_utlb` |
 | kt_l2tlb | 108,858 | +444.2 ps | 7 | `inv.cmd` through the fill's stale mark to `ports[2].fill` | +911.3 ps | `make synth SYNTH_TOP=kt_l2tlb` |
 | kt_ptw with kt_pwc | 68,543 | +740.0 ps | 12 | `walk.req` through the attach compare to `walk.req_ready` | +1,188.2 ps | `make synth SYNTH_TOP=kt_ptw` |
+| kt_ctx | 24,342 | +412.5 ps | 4 | `inv.apply` to `ports[3].desc_fill` | +1,484.9 ps | `make synth SYNTH_TOP=kt_ctx` |
+| kt_inv with its ring node | 14,002 | +481.3 ps | 0 | the receiver's ack flop to `ring_in_ack` | +1,190.6 ps | `make synth SYNTH_TOP=kt_inv_node`, with `KT_EXTRA_FILES` naming `syn/kt_inv_node.sv` |
+| kt_fault | 9,174 | +572.7 ps | 11 | `cfg.world` to `idle` | +1,521.5 ps | `make synth SYNTH_TOP=kt_fault` |
+| kt_regs | 2,522 | +578.3 ps | 12 | `apb.pprot[1]` to `cmd.valid` | +1,728.6 ps | `make synth SYNTH_TOP=kt_regs` |
+| kt_power | 127, 7 of them clock gates | +161.9 ps | 3 | `apb_psel` to `qactive` | +2,033.3 ps | `make synth SYNTH_TOP=kt_power` |
 
 The other figures of this section come from the full design.
 
@@ -786,14 +791,12 @@ Area, synthesis and layout
   from another branch of the tree, makes the reset paths through the gated
   unit outputs miss their budgets. The figure was taken from a hand-run
   OpenSTA timing of one ASAP7 flop and inverter, not from a layout.
-- The reset check of a unit run has been run on this release's RTL for
-  kt_power, kt_fault, kt_l2tlb, kt_ptw and kt_utlb. A register behind a
-  unit output that Yosys names after its own wire in a unit run, and after
-  the port in the full design, fails a unit run until its second name is
-  listed, as kt_fault's two table port registers, kt_ptw's `ar_addr` and the
-  micro-TLB's `write_error_done_index` were. kt_inv was checked only in the
-  synthesized netlist of its layout run with the ring node, and kt_ctx and
-  kt_regs have had no unit run with this check.
+- A register behind a unit output that Yosys names after its own wire in a
+  unit run, and after the port in the full design, fails the reset check of
+  a unit run until its second name is listed in `syn/unreset.list`, as
+  kt_fault's two table port registers, kt_ptw's `ar_addr` and the
+  micro-TLB's `write_error_done_index` were. Every unit has passed a unit
+  run with the list as it stands.
 - The minimum input delays are the earliest arrivals of the full design with
   ideal clocks and no margin, so the hold budgets assume that the units'
   clock trees are balanced against each other at the top level. The gated
