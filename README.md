@@ -83,27 +83,16 @@ stages run side by side: the test build starts first, lint, elaboration and
 the proofs run beside it, and the mutants run at the lowest priority on
 copies that share a compiler cache. `make ci` prints the time of each stage,
 and `make test` the slowest runs. A clean run of `bash .ci/run` on this
-release's RTL, from a fresh clone with an empty HOME, took 48 minutes on a
-shared 8-core machine (load average 10 to 25, with a synthesis and other
-builds beside it). Lint and elaboration were clean, 14 of 15 proofs proved
-with `kt_ring_link` failing only its listed properties, and the mutants gave
-26 killed, 2 proved equivalent and 2 waived. The tests gave 245 passed and 4
-failed, and coverage failed on a cover point that its list did not name.
-The test changes and known-issue entries that followed (the last cycle of
-reset in `reset_instance_all`, the wait for a neighbour's RESET in the ring
-clock tests, the two Q-Channel runs and `c_clear_queue_full` listed) were
-checked by `make lint-format`, `make test` and `make coverage` on a fresh
-clone of the final tree (247 passed, 0 failed, with `raster_trace`'s stall
-figure, `ring_clock_late_ack_outside` seed 45, `qch_random` seed 40 and
-`qch_stop_ring_traffic` seed 1025 failing as listed), not by a second whole
-CI run. The stages took 936 s (tests), 2,850 s
-(mutants, beside the tests, which end the run), 268 s (proofs), 239 s
-(elaboration), 118 s (lint) and 11 s (coverage). The L2 tests added after
-that (`l2_hit_four_ports`, `inv_super_clear_pair` and the flood phases of
-`l2_hit_under_inv`) were checked by `make lint-format`, `make test` (248
-passed, 0 failed, with `l2_hit_four_ports` seed 48 also failing as listed)
-and `make coverage` (134 of 134 cover points) in a working tree, not by a
-whole CI run.
+release's RTL, from a fresh clone with an empty HOME, took 22 minutes on a
+shared 8-core machine, with a layout run and a synthesis beside it. Lint and
+elaboration were clean, 14 of 15 proofs proved with `kt_ring_link` failing
+only its listed properties, and the mutants gave 26 killed, 2 proved
+equivalent and 2 waived. The tests gave 251 passed and 0 failed, with
+`raster_trace`'s stall figure and `l2_hit_four_ports` seed 48 failing as
+listed, and coverage passed. The stages took 738 s (tests), 1,328 s
+(mutants, beside the tests, which end the run), 201 s (proofs), 181 s
+(elaboration), 78 s (lint) and 6 s (coverage). The commits after that run
+change only documents and `syn/unreset.list`, which CI does not read.
 
 ## Measured results
 
@@ -134,7 +123,7 @@ whole CI run.
 | Clock on ASAP7, slow corner, before placement | 425 MHz | met, worst slack +311.9 ps (see Synthesis) | `make synth` |
 | Clock on ASAP7 after routing, slow and fast corner, setup and hold | 425 MHz, no negative slack | met in kt_regs, kt_power, kt_fault and kt_inv_node, worst slack +3.2 ps (setup, kt_power, WC), other units not yet laid out (see Layout) | `make pnr` |
 | Cells of the full-size design, with the way macros | none | 605,492 and 8 `fakeram7_128x64` | `make synth` |
-| Line, branch and cover-point coverage of the RTL | 90% of lines and branches, every cover point | lines 99.9% (1,564 of 1,566), branches 96.7% (4,796 of 4,960), cover points 134 of 134 in every instance | `make coverage` |
+| Line, branch and cover-point coverage of the RTL | 90% of lines and branches, every cover point | lines 99.9% (1,579 of 1,581), branches 96.7% (4,814 of 4,978), cover points 134 of 134 in every instance | `make coverage` |
 | SymbiYosys proofs of the queues, drains, fault writer, Q-Channel, ring table, ring link and L2 superpage clear queue | pass | 14 of 15 harnesses proved, with the structural check of kt_power's one ring sample, the command queues also at the reduced size and the link at clock ratios up to 2 and up to 4; `kt_ring_link` proves data stability and at most one take, and fails its two listed handshake properties with free clock ratios (see known issues) | `make formal` |
 | Seed sweep of the ring tests, seeds 1001 to 1025 | every seed passes, 25 seeds per test | Every ring test (the ring and sync lines of the suite, the four ring clock tests, `ring_in_reset_null_ack`, `qch_stop_ring_traffic` and `reset_neighbour_links`) and `qch_random`, 25 seeds each in one run with `REGRESS_TESTS` set to them and `REGRESS_REDUCED=0`: 500 runs, 0 failed. The run before the ring model fix of DR-56 failed only `ring_clock_quarter` 1022, through that fault. The gate-level part of the same run passed 25 of 25 (`tb_l2tlb` cases and `gate_ctx_reuse`) | `make regress` |
 | Ring, link, turn and pipeline models | pass | pass, 7,640,144, 1,936, 4,290,761 and 51,164 states, in 384, 0, 98 and 84 s. Only the link model was rerun on this release | `make model` |
