@@ -92,7 +92,9 @@ equivalent and 2 waived. The tests gave 251 passed and 0 failed, with
 listed, and coverage passed. The stages took 738 s (tests), 1,328 s
 (mutants, beside the tests, which end the run), 201 s (proofs), 181 s
 (elaboration), 78 s (lint) and 6 s (coverage). The commits after that run
-change only documents and `syn/unreset.list`, which CI does not read.
+change documents, `syn/unreset.list`, which CI does not read, and the reason
+text of one entry of `dv/tests/known_issues.list`, whose run was repeated
+against the new list and still matched.
 
 ## Measured results
 
