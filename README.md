@@ -537,13 +537,14 @@ QACCEPTn, QDENY and QACTIVE.
 |---|---|
 | Testbench against the gate-size RTL in Verilator (not a netlist), built by hand with `verilator --binary` | pass, 2,560 cycles, 144 transactions, 465 table reads |
 | The same with the invalidation command left out | fails on the remapped page's downstream addresses, as it should |
-| `make synth-gate SYNTH_THREADS=2` | 268,332 cells (40,392.7 µm² with the eight macros), Yosys 15 minutes, 7 `ICGx1_ASAP7_75t_R` cells and no other latch, 425 MHz met at the slow corner with +311.9 ps (`apb_psel` to `qactive`), worst flop-to-flop slack +925.0 ps. The reset check passes: 42,580 flops, 32,991 of them without reset in 156 listed arrays, and the 33 flops without an RTL name (six per micro-TLB port, three in the L2, six in kt_fault) each proved to copy a FIFO read pointer or kt_fault's `burst_world_q` |
-| `make gatesim` on that netlist | pass from X: 2,398 cycles, 144 transactions, 466 table reads, the sync completed at cycle 1,639, no X on any control output. Compile 13 s, run 130 s |
+| `make synth-gate SYNTH_THREADS=2` | 265,006 cells (40,114.3 µm² with the eight macros) in 27 minutes, 7 `ICGx1_ASAP7_75t_R` cells and no other latch, 425 MHz met at the slow corner with +311.9 ps (`apb_psel` to `qactive`), worst flop-to-flop slack +940.1 ps. The reset check passes: 42,580 flops, 32,991 of them without reset in 156 listed arrays, and every flop without an RTL name proved to copy a FIFO read pointer or kt_fault's `burst_world_q` |
+| `make gatesim` on that netlist | pass from X: 2,398 cycles, 144 transactions, 466 table reads, the sync completed at cycle 1,639, no X on any control output. Compile 16 s, run 169 s |
 
-Both netlist runs were made on this release's RTL. The arrays that the RTL
-resets as packed words keep every reset in this netlist (the micro-TLB epoch
-and downstream counters and the L2 valid and LRU bits). kt_power's state is
-kept binary now, so Yosys no longer adds a copy of it.
+Both netlist runs were made on the final RTL of this release, with the L2's
+context lookups ahead of the grant and the walker's attach compare off the
+slot writes. The arrays that the RTL resets as packed words keep every reset
+in this netlist (the micro-TLB epoch and downstream counters and the L2 valid
+and LRU bits). kt_power's state is kept binary, so Yosys adds no copy of it.
 
 ## Known issues
 
