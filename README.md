@@ -132,7 +132,7 @@ whole CI run.
 | Four first translations of uncached streams on four ports, stages off, 250-cycle memory | within L + 32 cycles | 277 cycles, bound 283 (L = 251) | `make test` (desc_overlap) |
 | Secure-world flush with both queues full and ring traffic, normal entries kept | within 32 cycles | no secure entry used by the earliest probe, 2 cycles after the write, and no normal entry lost | `make test` (secure_flush_target, dr13_queued_flush, dr21_flush_stopped_ring) |
 | Clock on ASAP7, slow corner, before placement | 425 MHz | met, worst slack +323.4 ps, on the RTL before this release's changes (see Synthesis) | `make synth` |
-| Clock on ASAP7 after routing, slow and fast corner, setup and hold | 425 MHz, no negative slack | met in kt_regs, kt_power, kt_fault and kt_inv_node, worst slack +3.2 ps (setup, kt_power, WC), other units not yet laid out (see Layout) | `make pnr` |
+| Clock on ASAP7 after routing, slow and fast corner, setup and hold | 425 MHz, no negative slack | met in kt_regs, kt_power, kt_fault, kt_inv_node and kt_ptw at reduced sizes, worst slack +3.2 ps (setup, kt_power, WC), other units not yet laid out (see Layout) | `make pnr` |
 | Cells of the full-size design, with the way macros | none | 601,397 and 8 `fakeram7_128x64`, on the RTL before this release's changes | `make synth` |
 | Line, branch and cover-point coverage of the RTL | 90% of lines and branches, every cover point | lines 99.9% (1,564 of 1,566), branches 96.7% (4,796 of 4,960), cover points 134 of 134 in every instance | `make coverage` |
 | SymbiYosys proofs of the queues, drains, fault writer, Q-Channel, ring table, ring link and L2 superpage clear queue | pass | 14 of 15 harnesses proved, with the structural check of kt_power's one ring sample, the command queues also at the reduced size and the link at clock ratios up to 2 and up to 4; `kt_ring_link` proves data stability and at most one take, and fails its two listed handshake properties with free clock ratios (see known issues) | `make formal` |
@@ -262,6 +262,7 @@ clock latency at its seven gated-clock outputs.
 | kt_power | full | 224 | 24.2 µm² | 52.2% | 0 | 0 | +3.2 / 0.0 ps | +89.4 / 0.0 ps | +79.0 / 0.0 ps | +48.0 / 0.0 ps | 36.1 / 15.9 ps | `make pnr PNR_TOP=kt_power` |
 | kt_fault | full | 10,287 | 1,437.6 µm² | 43.3% | 0 | 0 | +233.0 / 0.0 ps | +54.7 / 0.0 ps | +312.8 / 0.0 ps | +48.1 / 0.0 ps | 20.1 / 12.9 ps | `make pnr PNR_TOP=kt_fault` |
 | kt_inv_node | full | 12,980 | 1,819.1 µm² | 38.9% | 0 | 0 | +15.0 / 0.0 ps | +65.2 / 0.0 ps | +69.6 / 0.0 ps | +40.1 / 0.0 ps | 19.7 / 13.2 ps | `make pnr PNR_TOP=kt_inv_node` |
+| kt_ptw | reduced | 28,111 | 4,123.8 µm² | 41.5% | 0 | 0 | +34.1 / 0.0 ps | +44.7 / 0.0 ps | +321.2 / 0.0 ps | +25.8 / 0.0 ps | 29.5 / 20.1 ps | `make pnr PNR_TOP=kt_ptw KT_F=syn/reduced/kt.f` |
 
 Cells are the standard cells of the final layout without fill, and area and
 utilization are theirs in the core. Each run above passed every check of
@@ -270,7 +271,9 @@ that several other builds were sharing, 34 of them in detailed routing,
 kt_power took 17 minutes with 2 threads, and kt_fault 33 minutes with 2
 threads, 25 of them in detailed routing, at a load average of 9 to 16.
 kt_inv_node took 49 minutes with 2 threads, 37 of them in detailed routing,
-at a load average of 10 to 29 after its first few minutes.
+at a load average of 10 to 29 after its first few minutes. kt_ptw at reduced
+sizes took 71 minutes with 3 threads, 53 of them in detailed routing, at a
+load average of 6 to 20, and detailed routing peaked at 9.5 GB.
 
 kt_regs was laid out before the budgets counted from the clock at a flop of
 the unit (see Port budgets), with every port delay counted from the clock
@@ -305,6 +308,26 @@ from kt_inv's command input register to an entry of the first bank's queue,
 and the worst hold slack is +40.1 ps at BC, from the ring node's slot table
 to its output data register. The unit has no clock gate, so the report has
 no enable check for it.
+
+kt_ptw with kt_pwc was laid out on this release's RTL at the reduced sizes
+(see Large units), with the full-size port budgets of `syn/constraints.sdc`
+from the failing `make budgets` run (see Port budgets). Neither clock-tree
+synthesis nor the repair after global routing found a setup or hold
+violation to fix. Its worst setup path (+34.1 ps at WC, +5.7 ps in the
+global-routing estimate) starts at the requesting port number of a walk
+request (`walk.req[149]`), goes through the attach compare against the live
+walks and the lowest-match select, and ends at the stream ID of walk slot 2.
+It uses 697.8 ps of the 768 ps that the input budget of `walk.req` leaves
+it. The worst flop-to-flop setup slack is +966.5 ps at WC, from the walk
+pipeline's step slot to a slot's walk state. A timing run by hand on the
+final database, not part of any make target, has the worst path from
+`rst_n` (to `table_port.r_ready`) at +477.8 ps at WC. The worst hold slack is
++25.8 ps at BC, on the PTE check result passing from the second to the third
+stage of the walk pipeline. The unit has no clock gate, so the report has no
+enable check for it. Note that the attach compare is one of the searching
+paths that the reduced sizes make shallower. Its lowest-match select spans
+four slots here and eight at full size, so the full-size walker can be
+expected to have less than these 34.1 ps on that path.
 
 The first kt_ctx run stopped at pin placement. kt_ctx sends its 16-entry
 descriptor table (3,184 bits) to each of the four ports, so the unit alone
@@ -370,10 +393,10 @@ path to `idle` now has 379 ps between its two budgets, up from 85.
 
 kt_utlb (about 111,000 cells per port), kt_l2tlb (107,000 after its area
 cut) and kt_ptw with kt_pwc (68,000) are each past what one run can take here, where about 30,000
-cells route in an hour and 60,000 cells need 18 GB. They are not laid out in
-this release. We would lay them out at reduced sizes from a variant of the
-size package (see Reduced sizes) that keeps every structure and data width and shrinks only the entry
-counts, to bring each unit to about 30,000 cells:
+cells route in an hour and 60,000 cells need 18 GB. We lay them out at
+reduced sizes from a variant of the size package (see Reduced sizes) that
+keeps every structure and data width and shrinks only the entry counts, to
+bring each unit to about 30,000 cells:
 
 | Unit | Full size | Reduced size |
 |---|---|---|
@@ -381,12 +404,18 @@ counts, to bring each unit to about 30,000 cells:
 | kt_l2tlb | `L2_SUPER_ENTRIES` 64, `L2_CTX_ENTRIES` 16, way macros unchanged | 16, 4 |
 | kt_ptw | `WALK_SLOTS` 8, `PWC_S1_ENTRIES` 32, `PWC_S2_ENTRIES` 64 | 4, 8, 16 |
 
+kt_ptw with kt_pwc has 28,111 cells at these sizes and has been laid out
+with the full-size port budgets (see Results). kt_utlb and kt_l2tlb are not
+laid out in this release.
+
 The flop arrays and their search logic are what make these units large, while
 the paths between them and the pipelines around them stay the same at fewer
 entries. Note that a smaller array also has fewer levels in its compare and
 priority trees, so a reduced-size layout understates the depth of the
 searching paths by a few gates. Those paths are timed at full size by
-`make synth`, which has them at +552.5 ps or more.
+`make synth`, which has them at +552.5 ps or more. The worst setup path of
+the kt_ptw layout is one of them, the attach compare of a new walk request
+against the walk slots.
 
 
 ## Reduced sizes
@@ -663,21 +692,29 @@ Area, synthesis and layout
   tried.
 - kt_l2tlb and kt_ptw with kt_pwc were cut by 20% and 13% in unit runs (see
   the Area parts of "Misses" and "Walks" in the Keene-TLB architecture).
-- `make pnr` has passed for kt_regs, kt_power, kt_fault and kt_inv_node.
-  kt_regs was laid out with the budgets from before they counted from a
-  flop's clock. kt_power's layout has +3.2 ps of setup slack at WC, on its
-  own RTL of this release. The kt_ctx layout fits its pins and routes
-  globally without overflow, but its detailed routing had not ended after
-  more than two hours (12,891 violations after the first iteration). Its best figures are the global-routing estimates,
-  +19.5 ps of setup slack at WC and +52.6 ps of hold slack at BC. kt_fault
-  and kt_inv with its ring node (kt_inv_node) were laid out on this
-  release's RTL, and they are the only layouts with this release's budgets.
+- `make pnr` has passed for kt_regs, kt_power, kt_fault and kt_inv_node, and
+  for kt_ptw at reduced sizes. kt_regs was laid out with the budgets from
+  before they counted from a flop's clock. kt_power's layout has +3.2 ps of
+  setup slack at WC, on its own RTL of this release. The kt_ctx layout fits
+  its pins and routes globally without overflow, but its detailed routing
+  had not ended after more than two hours (12,891 violations after the first
+  iteration). Its best figures are the global-routing estimates, +19.5 ps of
+  setup slack at WC and +52.6 ps of hold slack at BC. kt_fault and kt_inv
+  with its ring node (kt_inv_node) were laid out on this release's RTL, and
+  they and kt_ptw (below) are the only layouts with this release's budgets.
   Those are the budgets of `syn/constraints.sdc` as they stand, from the
-  failing `make budgets` run below. Their worst setup slacks are +233.0 ps
-  and +15.0 ps at WC, on the reset feed-throughs from `rst_n` to `idle` and
-  to `ctx.apply`, which the two budgets leave 379 ps and 124 ps. kt_utlb,
-  kt_l2tlb and kt_ptw have not been laid out, because each is past what one
-  layout run can take at full size.
+  failing `make budgets` run below. The worst setup slacks of kt_fault and
+  kt_inv_node are +233.0 ps and +15.0 ps at WC, on the reset feed-throughs
+  from `rst_n` to `idle` and to `ctx.apply`, which the two budgets leave 379
+  ps and 124 ps. kt_utlb and kt_l2tlb have not been laid out, because each
+  is past what one layout run can take at full size. kt_ptw with kt_pwc was
+  laid out on this release's RTL only at reduced sizes (four walk slots
+  instead of eight, walk caches of 8 and 16 entries instead of 32 and 64).
+  Its port budgets are the full-size ones from the failing `make budgets`
+  run. A reduced layout understates the depth of the searching paths, and
+  the worst setup path of this one (+34.1 ps at WC) is such a path, the
+  attach compare of a new walk request against the walk slots. The full-size
+  walker has not been shown to meet 425 MHz after layout.
 - `make budgets` fails. 31 port groups on paths from `rst_n` (13 in
   kt_l2tlb, 7 in kt_utlb, 5 in kt_ctx, 3 in kt_inv_node, 2 in kt_power, 1 in
   kt_ptw) leave less than the 150 ps wire margin when the reset arrives at
