@@ -602,8 +602,9 @@ Tests and proofs
   or a stop ended by ring_in req while the clients work, is counted but not
   required. In those runs no request was denied after three cycles of
   QACTIVE low with `ACCEPT_ENABLE` set, which the Q-Channel monitor now
-  fails, so the denials under traffic found the instance busy. Why the
-  drains last that long is not established.
+  fails, so the denials under traffic found the instance busy. The drains
+  last as long as the walker takes to serve the older requests (see the
+  drain item under Design).
 - `ring_clock_triple` seed 1009 once reported that the instance forwarded
   the RESET of its ring_in neighbour after dropping an INV of that neighbour.
   The directed test `ring_in_reset_null_ack` gives the same report on every
