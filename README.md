@@ -82,19 +82,16 @@ the Debian packages it needs, ccache among them, and runs `make ci`. Its
 stages run side by side: the test build starts first, lint, elaboration and
 the proofs run beside it, and the mutants run at the lowest priority on
 copies that share a compiler cache. `make ci` prints the time of each stage,
-and `make test` the slowest runs. A clean run of `bash .ci/run` on this
-release's RTL, from a fresh clone with an empty HOME, took 22 minutes on a
-shared 8-core machine, with a layout run and a synthesis beside it. Lint and
-elaboration were clean, 14 of 15 proofs proved with `kt_ring_link` failing
-only its listed properties, and the mutants gave 26 killed, 2 proved
-equivalent and 2 waived. The tests gave 251 passed and 0 failed, with
-`raster_trace`'s stall figure and `l2_hit_four_ports` seed 48 failing as
-listed, and coverage passed. The stages took 738 s (tests), 1,328 s
-(mutants, beside the tests, which end the run), 201 s (proofs), 181 s
-(elaboration), 78 s (lint) and 6 s (coverage). The commits after that run
-change documents, `syn/unreset.list`, which CI does not read, and the reason
-text of one entry of `dv/tests/known_issues.list`, whose run was repeated
-against the new list and still matched.
+and `make test` the slowest runs. A clean run of `bash .ci/run` on this release's RTL, tests and
+lists, from a fresh clone with an empty HOME, took 20 minutes on a shared
+8-core machine, with a layout run beside it. Lint and elaboration were
+clean, 14 of 15 proofs proved with `kt_ring_link` failing only its listed
+properties, and the mutants gave 26 killed, 2 proved equivalent and 2
+waived. The tests gave 251 passed and 0 failed, with `raster_trace`'s stall
+figure and `l2_hit_four_ports` seed 48 failing as listed, and coverage
+passed. The stages took 685 s (tests), 1,213 s (mutants, beside the
+tests, which end the run), 104 s (proofs), 129 s (elaboration), 61 s
+(lint) and 7 s (coverage).
 
 ## Measured results
 
