@@ -307,10 +307,13 @@ clock latency at its seven gated-clock outputs.
 | kt_power | full | 224 | 24.2 µm² | 52.2% | 0 | 0 | +3.2 / 0.0 ps | +89.4 / 0.0 ps | +79.0 / 0.0 ps | +48.0 / 0.0 ps | 36.1 / 15.9 ps | `make pnr PNR_TOP=kt_power` |
 | kt_fault | full | 10,287 | 1,437.6 µm² | 43.3% | 0 | 0 | +233.0 / 0.0 ps | +54.7 / 0.0 ps | +312.8 / 0.0 ps | +48.1 / 0.0 ps | 20.1 / 12.9 ps | `make pnr PNR_TOP=kt_fault` |
 | kt_inv_node | full | 12,980 | 1,819.1 µm² | 38.9% | 0 | 0 | +15.0 / 0.0 ps | +65.2 / 0.0 ps | +69.6 / 0.0 ps | +40.1 / 0.0 ps | 19.7 / 13.2 ps | `make pnr PNR_TOP=kt_inv_node` |
+| kt_utlb | reduced | 64,583 | 9,172.0 µm² | 41.1% | not ended | not ended | +14.3 / 0.0 ps after global routing | not timed | not timed | +48.2 / 0.0 ps after global routing | 35.2 ps / not timed | `make pnr PNR_TOP=kt_utlb KT_F=syn/reduced/kt.f` |
 
 Cells are the standard cells of the final layout without fill, and area and
 utilization are theirs in the core. Each run above passed every check of
-`scripts/pnr_report.py`. The kt_regs run took 50 minutes on an 8-core machine
+`scripts/pnr_report.py` except kt_utlb's, whose detailed routing had not
+ended, so its row gives the figures after global routing (see below).
+The kt_regs run took 50 minutes on an 8-core machine
 that several other builds were sharing, 34 of them in detailed routing,
 kt_power took 17 minutes with 2 threads, and kt_fault 33 minutes with 2
 threads, 25 of them in detailed routing, at a load average of 9 to 16.
@@ -367,6 +370,41 @@ its first iteration and had not ended 3 h 25 min after the start, at a load
 average of about 20, so the unit has no results row yet. A wrapper that
 brings the table out once would say more about the full design.
 
+kt_utlb was laid out on this release's RTL at the reduced sizes (see Large
+units), with the full-size port budgets now in `syn/constraints.sdc`. Its
+synthesis gave 64,210 cells, and the die is 22,955 µm² at 40% utilization.
+Clock-tree synthesis found no setup or hold violation to fix. The repair
+after global routing found 77 endpoints with setup violations, the worst at
+-44.8 ps, and fixed them with one buffer, four larger cells and two pin
+swaps. Global routing left no overflow. The run took 33 minutes up to
+detailed routing with 4 threads (17 of them in global routing, 11 of those
+in pin access), at a load average of 2 to 20. Detailed routing had 12,222
+violations at 80% of its first iteration and used 18.5 GB of the machine's
+24 GB. It had not ended 56 minutes after the start, so the row above gives
+the global-routing report, which times setup only at WC and hold only at BC.
+
+In that report the worst setup path (+14.3 ps at WC) starts at the
+descriptor fill from kt_ctx (`ctx.desc_fill[106]`), which the read pipe
+compares with the stream and world of its stage-1 request, and goes through
+the pipe's miss (`ar_miss_valid`) to the search for a free pending tag in
+kt_utlb_pages. A write miss of the same cycle can share the read's tag, so
+the write's tag and its filled flag (`aw_filled`) wait for that search, and
+the path ends in the write pipe's stage-1 entry at a request register of the
+write queue (`u_write.u_queue.req[1][126]`). It uses 1,516.9 ps of the
+1,572 ps that the input budget of `ctx.desc_fill` (778 ps) leaves it. The
+same path is the worst of the full-size `make synth SYNTH_TOP=kt_utlb`, at
++137.0 ps without wires. The free-tag search spans four tags here and eight
+at full size, so the full-size port can be expected to have less slack on
+this path after layout. The path may be false, though. By the RTL a request
+looks up the micro-TLB only when its descriptor was found in cycle 0
+(`s1_lookup`), so a late descriptor never makes a miss in the same cycle,
+and `aw_filled` uses the write's tag only when the write joins an older
+miss, in which case the read's search does not change it. We read this from
+the RTL and have not timed the path under these conditions. The worst
+flop-to-flop setup slack is +302.2 ps at WC, from the W buffer's head
+pointer to the write queue, and the worst hold slack is +48.2 ps at BC, on
+a `same_older` flag of the write queue that feeds back to itself. The unit has no clock gate.
+
 In the kt_power layout the seven clock-gating cells and the flops that drive
 their enables share one tree (the skew above includes the cells' clock
 pins). The clock latency at the seven gated-clock outputs lies between 65.1
@@ -421,10 +459,10 @@ reset arrived at 705 ps.
 
 ### Large units
 
-kt_utlb (about 111,000 cells per port), kt_l2tlb (107,000 after its area
+kt_utlb (about 98,000 cells per port), kt_l2tlb (107,000 after its area
 cut) and kt_ptw with kt_pwc (68,000) are each past what one run can take here, where about 30,000
-cells route in an hour and 60,000 cells need 18 GB. They are not laid out in
-this release. We would lay them out at reduced sizes from a variant of the
+cells route in an hour and 60,000 cells need 18 GB. They are not laid out at
+full size in this release. We lay them out at reduced sizes from a variant of the
 size package (see Reduced sizes) that keeps every structure and data width and shrinks only the entry
 counts, to bring each unit to about 30,000 cells:
 
@@ -433,6 +471,12 @@ counts, to bring each unit to about 30,000 cells:
 | kt_utlb | `UTLB_ENTRIES` 32, `PEND_TAGS` 8, `WBUF_BEATS` 16 | 8, 4, 8 |
 | kt_l2tlb | `L2_SUPER_ENTRIES` 64, `L2_CTX_ENTRIES` 16, way macros unchanged | 16, 4 |
 | kt_ptw | `WALK_SLOTS` 8, `PWC_S1_ENTRIES` 32, `PWC_S2_ENTRIES` 64 | 4, 8, 16 |
+
+kt_utlb comes to 64,210 cells at these sizes, not 30,000, against 98,396 at
+full size in `make synth SYNTH_TOP=kt_utlb`. Its entry array shrinks from
+23,536 to 6,247 cells, but its two request queues (22,832 cells) keep their
+depth of 8 (`QUEUE_DEPTH` in `kt_utlb_pkg`), and the pipes, the pending-tag
+slots and the W buffer lose only about a third.
 
 The flop arrays and their search logic are what make these units large, while
 the paths between them and the pipelines around them stay the same at fewer
@@ -773,9 +817,17 @@ Area, synthesis and layout
   paths, and have not been rerun with the budgets now in
   `syn/constraints.sdc`. Their worst setup slacks are +233.0 ps
   and +15.0 ps at WC, on the reset feed-throughs from `rst_n` to `idle` and
-  to `ctx.apply`, which the two budgets leave 379 ps and 124 ps. kt_utlb,
-  kt_l2tlb and kt_ptw have not been laid out, because each is past what one
-  layout run can take at full size.
+  to `ctx.apply`, which the two budgets leave 379 ps and 124 ps. kt_l2tlb
+  and kt_ptw have not been laid out, because each is past what one layout
+  run can take at full size. kt_utlb was laid out only at reduced sizes
+  (8 entries, 4 pending tags and 8 W beats instead of 32, 8 and 16), and
+  its detailed routing had not ended after 23 minutes, with 18.5 GB in use.
+  Its best figures are the global-routing estimates, +14.3 ps of setup slack
+  at WC and +48.2 ps of hold slack at BC. A reduced layout understates the
+  depth of the searching paths, and the worst setup path of this one goes
+  through the search for a free pending tag, over four tags instead of
+  eight. The full-size micro-TLB has not been shown to meet 425 MHz after
+  layout.
 - The port budgets rest on the arrival of `rst_n` that the interface
   specification asks of the integrator (at most 235 ps after the clock
   edge). A reset synchronizer placed further from the instance, or clocked
