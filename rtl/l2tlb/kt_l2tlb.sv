@@ -1,8 +1,8 @@
 // Shared L2 TLB: 1,024 4 KiB entries in two SRAM banks and 64 superpage entries in flops.
-// Port misses, walk answers and address invalidations share one pipeline: arbitration and
-// context tag, superpage search and SRAM address, SRAM read and way compare, fill register.
-// Misses wait in a small queue for the walker, and each walk answer is installed and sent to
-// every port that waits on it in the same cycle.
+// Port misses, walk answers and address invalidations share one pipeline: arbitration,
+// context tag and SRAM address, then superpage search, SRAM read and way compare into the
+// fill register. Misses wait in a small queue for the walker, and each walk answer is
+// installed and sent to every port that waits on it in the same cycle.
 module kt_l2tlb
   import kt_pkg::*;
   import kt_l2tlb_pkg::*;
@@ -33,14 +33,7 @@ module kt_l2tlb
   logic m_valid;
   op_t m_op;
   logic m_search;
-  logic r_valid;
-  op_t r_op;
-  logic r_sram_read;
-  logic [L2_SUPER_ENTRIES-1:0] r_super_hit;
-  logic [L2_WAYS-1:0] r_way_ok;
-  logic [L2_WAYS-1:0] r_way_all;
-  logic [L2_WAYS-1:0] r_way_valid;
-  logic [LRU_WIDTH-1:0] r_lru;
+  logic m_sram_read;
   logic sram_write;
 
   // Fill registers. Entry and fault are shared, because one operation fills per cycle.
@@ -269,7 +262,6 @@ module kt_l2tlb
   // Arbitration stage (cycle 2)
 
   logic [L2_BANKS-1:0] bank_block;
-  logic [1:0] lookups_in_flight;
   logic lookup_room;
   logic [NUM_PORTS-1:0] lookup_valid;
   logic [NUM_PORTS-1:0] lookup_prefetch;
@@ -285,9 +277,9 @@ module kt_l2tlb
   logic inv_valid;
   logic grant_install;
   logic grant_inv;
-  logic search_free;
   logic a_valid;
   logic a_search;
+  logic a_sram_read;
   op_t a_op;
   ctx_t a_ctx;
   ctx_t port_ctx[NUM_PORTS];
@@ -300,10 +292,9 @@ module kt_l2tlb
   logic allocate;
   logic [L2_CTX_TAG_WIDTH-1:0] allocate_tag;
   logic [L2_CTX_ENTRIES-1:0] in_use;
-  logic tag_spare;
-  logic tag_wait;
 
-  // An SRAM install writes in the read stage, so the next operation must keep off its bank
+  // An SRAM install writes in the match stage, in the cycle in which the operation granted
+  // next would read, so that operation must keep off its bank
   always_comb begin
     for (int bank = 0; bank < L2_BANKS; bank++) begin
       bank_block[bank] = m_valid && m_op.kind == OP_INSTALL && m_op.write_sram
@@ -311,18 +302,15 @@ module kt_l2tlb
     end
   end
 
-  // Every lookup in flight may still need a miss queue slot
-  assign lookups_in_flight = 2'(m_valid && m_op.kind == OP_LOOKUP)
-      + 2'(r_valid && r_op.kind == OP_LOOKUP);
+  // A lookup in the match stage may still need a miss queue slot
   assign lookup_room = miss_in_ready
-      && (int'(miss_count) + int'(lookups_in_flight) < MISS_QUEUE_DEPTH);
+      && (int'(miss_count) + int'(m_valid && m_op.kind == OP_LOOKUP) < MISS_QUEUE_DEPTH);
 
-  // Lookups and installs search the superpage array in the match stage, so they enter only
-  // when its clears leave the comparators free there. One that enters in the cycle of an
-  // apply is searched before that apply's clear, and it is stale if of the command's world.
+  // A lookup that enters in the cycle of an apply is searched before that apply's clear,
+  // and it is stale if of the command's world
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      lookup_valid[port] = port_req_valid[port] && lookup_room && search_free && !tag_wait
+      lookup_valid[port] = port_req_valid[port] && lookup_room
           && !bank_block[port_req[port].addr[PAGE_SHIFT]];
       lookup_prefetch[port] = port_req[port].prefetch;
       start_stale[port] = port_req[port].stale || window[port_req[port].ctx.world]
@@ -335,14 +323,12 @@ module kt_l2tlb
   assign install_usable = !install_head.rsp.stale && install_head.rsp.fault.cause == FAULT_NONE;
   assign install_sram = install_usable && install_head.rsp.entry.size == PAGE_4K;
   assign install_super = install_usable && install_head.rsp.entry.size != PAGE_4K;
-  assign install_in_pipe = (m_valid && m_op.kind == OP_INSTALL)
-      || (r_valid && r_op.kind == OP_INSTALL);
+  assign install_in_pipe = m_valid && m_op.kind == OP_INSTALL;
   assign install_waiting = install_head_valid && !install_in_pipe;
-  assign install_valid = install_waiting && search_free && !(install_sram && !tag_spare)
+  assign install_valid = install_waiting
       && !(install_sram && bank_block[install_head.rsp.entry.vpn[0]]);
 
-  assign inv_in_pipe = (m_valid && m_op.kind == OP_INV_READ)
-      || (r_valid && r_op.kind == OP_INV_READ);
+  assign inv_in_pipe = m_valid && m_op.kind == OP_INV_READ;
   assign inv_waiting = inv_pending && !inv_in_pipe;
   assign inv_valid = inv_waiting && !bank_block[inv_vpn[0]];
 
@@ -389,21 +375,15 @@ module kt_l2tlb
     end
   end
 
-  // Tags in flight
+  // Tag in flight. Only the match stage carries one, so a table of two or more entries
+  // always has a tag to allocate.
   always_comb begin
     for (int entry = 0; entry < L2_CTX_ENTRIES; entry++) begin
-      in_use[entry] = (m_valid && m_op.tag_valid && m_op.tag == L2_CTX_TAG_WIDTH'(entry))
-          || (r_valid && r_op.tag_valid && r_op.tag == L2_CTX_TAG_WIDTH'(entry));
+      in_use[entry] = m_valid && m_op.tag_valid && m_op.tag == L2_CTX_TAG_WIDTH'(entry);
     end
   end
 
-  // The match and read stages carry at most two tags, so only a table of two can have
-  // none free of them. There an SRAM install waits, and no lookup enters meanwhile, so a
-  // tag leaves the pipeline within two cycles.
-  assign tag_spare = L2_CTX_ENTRIES > 2 || !(&in_use);
-  assign tag_wait  = install_waiting && install_sram && !tag_spare;
-
-  assign allocate  = grant_install && install_sram && !install_ctx_hit;
+  assign allocate = grant_install && install_sram && !install_ctx_hit;
 
   always_comb begin
     a_op = '0;
@@ -444,9 +424,9 @@ module kt_l2tlb
       .in_use(in_use),
       .allocate_tag(allocate_tag),
       .write_valid(sram_write),
-      .write_tag(r_op.tag),
+      .write_tag(m_op.tag),
       .write_splintered(install_head.rsp.entry.s1_size != PAGE_4K),
-      .write_global(r_op.is_global),
+      .write_global(m_op.is_global),
       .cmd(cmd),
       .cover_all(cover_all),
       .cover_global(cover_global),
@@ -455,13 +435,21 @@ module kt_l2tlb
       .flash(ctx_flash)
   );
 
+  // The SRAM is read for every operation that may use the set, before the superpage
+  // search, because a search after the grant would not meet the clock. A lookup without a
+  // context tag has no SRAM entry, and a no_merge request goes to the walker.
+  assign a_sram_read = ((|grant_lookup) && !a_op.req.no_merge && a_op.tag_valid)
+      || (grant_install && install_sram) || grant_inv;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      m_valid  <= 1'b0;
+      m_valid <= 1'b0;
       m_search <= 1'b0;
+      m_sram_read <= 1'b0;
     end else begin
-      m_valid  <= a_valid;
+      m_valid <= a_valid;
       m_search <= a_search;
+      m_sram_read <= a_sram_read;
     end
   end
 
@@ -469,22 +457,34 @@ module kt_l2tlb
     m_op <= a_op;
   end
 
-  // Match stage (cycle 3): superpage search, flop state of the set, SRAM address
+  // Match stage (cycle 3): superpage search, flop state of the set, SRAM read and way
+  // compare, answers, installs and set clear
 
-  logic super_compare;
   logic [L2_SUPER_ENTRIES-1:0] super_hit;
   logic [L2_WAYS-1:0] set_valid;
   logic [L2_WAYS-1:0][L2_CTX_TAG_WIDTH-1:0] set_tag;
   logic [LRU_WIDTH-1:0] set_lru;
   logic [L2_WAYS-1:0] way_ok;
   logic [L2_WAYS-1:0] way_all;
-  logic sram_read;
-
-  assign super_compare = m_search;
+  logic [L2_BANKS-1:0][L2_WAYS-1:0][L2_RAM_WIDTH-1:0] bank_read_data;
+  ram_word_t [L2_WAYS-1:0] words;
+  logic [L2_WAYS-1:0] way_hit;
+  ram_word_t hit_word;
+  entry_t super_entry;
+  entry_t super_answer;
+  entry_t sram_entry;
+  logic lookup_super;
+  logic lookup_sram;
+  logic install_stale;
+  logic install_write;
+  logic super_write;
+  logic [WAY_WIDTH-1:0] install_way;
+  ram_word_t install_word;
+  logic [SPARE_WIDTH-1:0] unused_word_spare;
 
   // A way is a candidate when it belongs to the operation's context, or for an
   // invalidation read, to a context the command covers. A context covered only for its
-  // global entries is settled in the read stage by the global bit of the SRAM word.
+  // global entries is settled by the global bit of the SRAM word.
   always_comb begin
     for (int way = 0; way < L2_WAYS; way++) begin
       if (m_op.kind == OP_INV_READ) begin
@@ -498,67 +498,22 @@ module kt_l2tlb
     end
   end
 
-  // The SRAM stays off for a superpage hit, for a context without a tag and for a
-  // no_merge request, which always goes to the walker
-  assign sram_read = m_valid && ((m_op.kind == OP_LOOKUP && !m_op.req.no_merge
-                                  && m_op.tag_valid && !(|super_hit))
-                                 || (m_op.kind == OP_INSTALL && m_op.write_sram)
-                                 || m_op.kind == OP_INV_READ);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) r_valid <= 1'b0;
-    else r_valid <= m_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    r_op <= m_op;
-    r_sram_read <= sram_read;
-    r_super_hit <= super_hit;
-    r_way_ok <= way_ok;
-    r_way_all <= way_all;
-    r_way_valid <= set_valid;
-    r_lru <= set_lru;
-  end
-
-  // Read stage (cycle 4): way compare, answers, installs, set clear
-
-  logic [L2_BANKS-1:0][L2_WAYS-1:0][L2_RAM_WIDTH-1:0] bank_read_data;
-  ram_word_t [L2_WAYS-1:0] words;
-  logic [L2_WAYS-1:0] way_hit;
-  ram_word_t hit_word;
-  logic [L2_SUPER_ENTRIES-1:0] super_written;
-  logic [L2_SUPER_ENTRIES-1:0] super_live;
-  entry_t super_entry;
-  entry_t super_answer;
-  entry_t sram_entry;
-  logic lookup_super;
-  logic lookup_sram;
-  logic install_stale;
-  logic install_write;
-  logic super_write;
-  logic [WAY_WIDTH-1:0] install_way;
-  ram_word_t install_word;
-  logic [SPARE_WIDTH-1:0] unused_word_spare;
-
   always_comb begin
     hit_word = '0;
     for (int way = 0; way < L2_WAYS; way++) begin
-      words[way] = ram_word_t'(bank_read_data[r_op.vpn[0]][way]);
-      way_hit[way] = r_sram_read && r_way_ok[way] && (r_way_all[way] || words[way].is_global)
-          && words[way].vpn_tag == r_op.vpn[VPN_WIDTH-1:INDEX_WIDTH];
+      words[way] = ram_word_t'(bank_read_data[m_op.vpn[0]][way]);
+      way_hit[way] = m_sram_read && way_ok[way] && (way_all[way] || words[way].is_global)
+          && words[way].vpn_tag == m_op.vpn[VPN_WIDTH-1:INDEX_WIDTH];
       if (way_hit[way]) hit_word = hit_word | words[way];
     end
   end
 
   assign unused_word_spare = hit_word.spare;
 
-  // A superpage entry rewritten since the match stage no longer holds what matched
-  assign super_live = r_super_hit & ~super_written;
-
   always_comb begin
     sram_entry = '0;
-    sram_entry.ctx = r_op.ctx;
-    sram_entry.vpn = r_op.vpn;
+    sram_entry.ctx = m_op.ctx;
+    sram_entry.vpn = m_op.vpn;
     sram_entry.ppn = hit_word.ppn;
     sram_entry.size = PAGE_4K;
     sram_entry.s1_size = hit_word.s1_size;
@@ -568,14 +523,15 @@ module kt_l2tlb
 
   always_comb begin
     super_answer = super_entry;
-    super_answer.ctx = r_op.ctx;
-    super_answer.vpn = r_op.vpn;
+    super_answer.ctx = m_op.ctx;
+    super_answer.vpn = m_op.vpn;
   end
 
-  assign lookup_super = r_valid && r_op.kind == OP_LOOKUP && (|super_live);
-  assign lookup_sram = r_valid && r_op.kind == OP_LOOKUP && !(|super_live) && (|way_hit);
-  assign miss_push = r_valid && r_op.kind == OP_LOOKUP && !lookup_super && !lookup_sram;
-  assign miss_in = '{port: r_op.port, req: r_op.req};
+  // A superpage hit goes ahead of an SRAM hit of the same page
+  assign lookup_super = m_valid && m_op.kind == OP_LOOKUP && (|super_hit);
+  assign lookup_sram = m_valid && m_op.kind == OP_LOOKUP && !(|super_hit) && (|way_hit);
+  assign miss_push = m_valid && m_op.kind == OP_LOOKUP && !lookup_super && !lookup_sram;
+  assign miss_in = '{port: m_op.port, req: m_op.req};
 
   // An install writes only when neither the walk nor any requester waiting on it is stale.
   // The walk may have used the descriptor set of a stale requester, so the other requesters
@@ -589,18 +545,18 @@ module kt_l2tlb
     end
   end
 
-  assign install_write = r_valid && r_op.kind == OP_INSTALL && !install_stale
+  assign install_write = m_valid && m_op.kind == OP_INSTALL && !install_stale
       && install_head.rsp.fault.cause == FAULT_NONE;
-  assign sram_write = install_write && r_op.write_sram;
-  assign super_write = install_write && r_op.write_super;
-  assign install_pop = r_valid && r_op.kind == OP_INSTALL;
-  assign inv_done = r_valid && r_op.kind == OP_INV_READ;
+  assign sram_write = install_write && m_op.write_sram;
+  assign super_write = install_write && m_op.write_super;
+  assign install_pop = m_valid && m_op.kind == OP_INSTALL;
+  assign inv_done = m_valid && m_op.kind == OP_INV_READ;
 
   // Install way: the one already holding the page, else an invalid one, else the victim
   always_comb begin
     if (|way_hit) install_way = first_way(way_hit);
-    else if (!(&r_way_valid)) install_way = first_way(~r_way_valid);
-    else install_way = lru_victim(r_lru);
+    else if (!(&set_valid)) install_way = first_way(~set_valid);
+    else install_way = lru_victim(set_lru);
   end
 
   always_comb begin
@@ -628,14 +584,14 @@ module kt_l2tlb
     answer_world = '0;
     answer_entry = lookup_super ? super_answer : sram_entry;
     answer_fault = '0;
-    answer_epoch = request_epoch[r_op.port][r_op.req.tag];
+    answer_epoch = request_epoch[m_op.port][m_op.req.tag];
     answered = '0;
     if (lookup_super || lookup_sram) begin
-      answer_valid[r_op.port] = 1'b1;
-      answer_tag[r_op.port] = r_op.req.tag;
-      answer_stale[r_op.port] = stale_now[r_op.port][r_op.req.tag];
-      answer_world[r_op.port] = request_world[r_op.port][r_op.req.tag];
-      answered[r_op.port][r_op.req.tag] = 1'b1;
+      answer_valid[m_op.port] = 1'b1;
+      answer_tag[m_op.port] = m_op.req.tag;
+      answer_stale[m_op.port] = stale_now[m_op.port][m_op.req.tag];
+      answer_world[m_op.port] = request_world[m_op.port][m_op.req.tag];
+      answered[m_op.port][m_op.req.tag] = 1'b1;
     end
     if (install_pop) begin
       answer_entry = install_head.rsp.entry;
@@ -662,9 +618,10 @@ module kt_l2tlb
   logic [L2_BANKS-1:0] bank_enable;
   logic [L2_BANKS-1:0] bank_write;
 
-  // Read by testbenches through the hierarchy to count SRAM activity
+  // Read by testbenches and the checker through the hierarchy
   /* verilator lint_off UNUSEDSIGNAL */
   logic sram_enable_any;
+  logic [L2_SUPER_ENTRIES-1:0] super_written_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign install_way_select = L2_WAYS'(1) << install_way;
@@ -690,10 +647,10 @@ module kt_l2tlb
       .read_valid(set_valid),
       .read_tag(set_tag),
       .read_lru(set_lru),
-      .update_index(r_op.vpn[INDEX_WIDTH-1:0]),
+      .update_index(m_op.vpn[INDEX_WIDTH-1:0]),
       .write_valid(sram_write),
       .write_way(install_way_select),
-      .write_tag(r_op.tag),
+      .write_tag(m_op.tag),
       .clear_valid(inv_done),
       .clear_way(way_hit),
       .touch_valid(lookup_sram || sram_write),
@@ -704,33 +661,34 @@ module kt_l2tlb
   kt_l2tlb_super u_super (
       .clk(clk),
       .rst_n(rst_n),
-      .compare_valid(super_compare),
+      .compare_valid(m_search),
       .compare_ctx(m_op.ctx),
       .compare_vpn(m_op.vpn),
       .compare_size(m_op.kind == OP_INSTALL ? install_head.rsp.entry.size : PAGE_4K),
       .compare_global(m_op.is_global),
       .compare_hit(super_hit),
-      .read_select(super_live),
+      .read_select(super_hit),
       .read_entry(super_entry),
-      .written(super_written),
+      .written(super_written_q),
       .touch_valid(lookup_super),
-      .touch_select(super_live),
+      .touch_select(super_hit),
       .clear_valid(install_write),
-      .clear_select(r_super_hit),
+      .clear_select(super_hit),
       .write_valid(super_write),
       .write_entry(install_head.rsp.entry),
       .apply(apply),
       .cmd(cmd),
-      .search_next(a_search),
-      .search_free(search_free),
       .clear_waiting(super_clear_waiting)
   );
 
+  // The install in the match stage owns its bank's address, because bank_block keeps the
+  // operation granted in that cycle off it. The select therefore comes from flops and not
+  // from the late stale mark of the install.
   for (genvar bank = 0; bank < L2_BANKS; bank++) begin : g_bank
     logic bank_read;
 
-    assign bank_read = sram_read && m_op.vpn[0] == 1'(bank);
-    assign bank_write[bank] = sram_write && r_op.vpn[0] == 1'(bank);
+    assign bank_read = a_sram_read && a_op.vpn[0] == 1'(bank);
+    assign bank_write[bank] = sram_write && m_op.vpn[0] == 1'(bank);
     assign bank_enable[bank] = rst_n && (bank_read || bank_write[bank]);
 
     kt_l2tlb_bank u_bank (
@@ -738,7 +696,7 @@ module kt_l2tlb
         .enable(bank_enable[bank]),
         .write(bank_write[bank]),
         .write_way(install_way_select),
-        .addr(bank_write[bank] ? r_op.vpn[INDEX_WIDTH-1:1] : m_op.vpn[INDEX_WIDTH-1:1]),
+        .addr(bank_block[bank] ? m_op.vpn[INDEX_WIDTH-1:1] : a_op.vpn[INDEX_WIDTH-1:1]),
         .write_data(install_word),
         .read_data(bank_read_data[bank])
     );
@@ -746,7 +704,7 @@ module kt_l2tlb
 
   assign sram_enable_any = |bank_enable;
 
-  // Fill registers (cycle 5)
+  // Fill registers (cycle 4)
 
   always_ff @(posedge clk) begin
     if (!rst_n) fill_valid_q <= '0;
@@ -787,6 +745,6 @@ module kt_l2tlb
     end
   end
 
-  assign idle = !(|request_busy) && !install_head_valid && !m_valid && !r_valid
+  assign idle = !(|request_busy) && !install_head_valid && !m_valid
       && !(|fill_valid_q) && !inv_pending && !super_clear_waiting;
 endmodule

@@ -1,7 +1,6 @@
-// Fully associative 2 MiB and 1 GiB entries in flops with tree pseudo-LRU. One comparator
-// per entry serves both the match-stage search and the invalidation clears, which take
-// turns. An applied command waits in a two-entry queue and clears in the first cycle
-// without a search, one or two cycles after its apply.
+// Fully associative 2 MiB and 1 GiB entries in flops with tree pseudo-LRU. The match stage
+// searches one comparator per entry, and invalidations clear through a second comparator
+// per entry in the cycle after their apply, so a clear never holds back a search.
 module kt_l2tlb_super
   import kt_pkg::*;
   import kt_l2tlb_pkg::*;
@@ -17,8 +16,8 @@ module kt_l2tlb_super
     input logic compare_global,
     output logic [L2_SUPER_ENTRIES-1:0] compare_hit,
 
-    // Read stage select. The context and page of a hit are the lookup's own, so only
-    // the rest of the entry is read.
+    // Read of the hit, in the same cycle. The context and page of a hit are the lookup's
+    // own, so only the rest of the entry is read.
     input logic [L2_SUPER_ENTRIES-1:0] read_select,
     output entry_t read_entry,
     output logic [L2_SUPER_ENTRIES-1:0] written,
@@ -36,8 +35,6 @@ module kt_l2tlb_super
     // Invalidation
     input logic apply,
     input inv_cmd_t cmd,
-    input logic search_next,
-    output logic search_free,
     output logic clear_waiting
 );
   localparam int NODES = L2_SUPER_ENTRIES;
@@ -49,10 +46,12 @@ module kt_l2tlb_super
   logic [NODES-1:1] lru_next;
 
   logic clear_push;
-  logic clear_turn;
-  logic [1:0] clear_count;
-  logic [1:0] clear_count_next;
-  inv_cmd_t clear_cmd[2];
+  logic clear_pending;
+  inv_cmd_t clear_cmd;
+  logic clear_world;
+  logic clear_vmid;
+  logic clear_asid;
+  logic clear_page;
   logic [L2_SUPER_ENTRIES-1:0] match;
   logic [L2_SUPER_ENTRIES-1:0] inv_hit;
   logic [L2_SUPER_ENTRIES-1:0] target;
@@ -61,99 +60,73 @@ module kt_l2tlb_super
   logic [2*LEVEL_BITS+SID_WIDTH-1:0] unused_fields;
 
   assign unused_fields = {
-    compare_vpn[LEVEL_BITS-1:0], clear_cmd[0].vpn[LEVEL_BITS-1:0], clear_cmd[0].sid
+    compare_vpn[LEVEL_BITS-1:0], clear_cmd.vpn[LEVEL_BITS-1:0], clear_cmd.sid
   };
 
-  // Clear queue. A search may enter only when no clear is left but the one of this cycle's
-  // apply, so a clear waits behind at most one search and the queue holds at most two.
-  // search_free has a flop of its own, because clear_turn fans out to the compare operand
-  // of every entry and its buffer tree would lengthen the arbitration path.
+  // Clear register. The apply arrives late in its cycle, so its command is registered and
+  // clears in the next one, while a lookup that entered in the apply cycle is stale.
   assign clear_push = apply && cmd.op inside {CMD_INV_S1_ADDR, CMD_INV_S1_ADDR_VMID,
       CMD_INV_S2_ADDR, CMD_INV_ASID, CMD_INV_VMID, CMD_INV_WORLD, CMD_INV_ALL};
-  assign clear_count_next = clear_count - 2'(clear_turn) + 2'(clear_push);
-  assign clear_waiting = clear_count != '0;
+  assign clear_waiting = clear_pending;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      clear_count <= '0;
-      clear_turn  <= 1'b0;
-      search_free <= 1'b1;
-    end else begin
-      clear_count <= clear_count_next;
-      clear_turn  <= clear_count_next != '0 && !search_next;
-      search_free <= clear_count_next == '0 || (clear_count_next == 2'd1 && !search_next);
-    end
+    if (!rst_n) clear_pending <= 1'b0;
+    else clear_pending <= clear_push;
   end
 
   always_ff @(posedge clk) begin
-    if (clear_turn) clear_cmd[0] <= clear_cmd[1];
-    if (clear_push) begin
-      if (clear_count == 2'(clear_turn)) clear_cmd[0] <= cmd;
-      else clear_cmd[1] <= cmd;
-    end
+    if (clear_push) clear_cmd <= cmd;
   end
 
-  // Compare operand and the fields that take part. A search compares every field,
-  // except the ASID for an install of a global entry. An invalidation compares what
-  // its scope names.
-  ctx_t key_ctx;
-  logic [VPN_WIDTH-1:LEVEL_BITS] key_vpn;
-  logic key_world;
-  logic key_enables;
-  logic key_vmid;
-  logic key_asid;
-  logic key_page;
-  logic key_1g;
+  // Fields that the clear compares
+  assign clear_world = clear_cmd.op != CMD_INV_ALL;
+  assign clear_vmid = clear_cmd.op inside {CMD_INV_S1_ADDR, CMD_INV_S1_ADDR_VMID,
+      CMD_INV_S2_ADDR, CMD_INV_ASID, CMD_INV_VMID};
+  assign clear_asid = clear_cmd.op inside {CMD_INV_S1_ADDR, CMD_INV_ASID};
+  assign clear_page = clear_cmd.op inside {CMD_INV_S1_ADDR, CMD_INV_S1_ADDR_VMID};
 
-  always_comb begin
-    key_ctx = compare_ctx;
-    key_vpn = compare_vpn[VPN_WIDTH-1:LEVEL_BITS];
-    key_world = 1'b1;
-    key_enables = 1'b1;
-    key_vmid = 1'b1;
-    key_asid = !compare_global;
-    key_page = 1'b1;
-    key_1g = compare_size == PAGE_1G;
-    if (clear_turn) begin
-      key_ctx.world = clear_cmd[0].world;
-      key_ctx.vmid = clear_cmd[0].vmid;
-      key_ctx.asid = clear_cmd[0].asid;
-      key_vpn = clear_cmd[0].vpn[VPN_WIDTH-1:LEVEL_BITS];
-      key_world = clear_cmd[0].op != CMD_INV_ALL;
-      key_enables = 1'b0;
-      key_vmid = clear_cmd[0].op inside {CMD_INV_S1_ADDR, CMD_INV_S1_ADDR_VMID, CMD_INV_S2_ADDR,
-          CMD_INV_ASID, CMD_INV_VMID};
-      key_asid = clear_cmd[0].op inside {CMD_INV_S1_ADDR, CMD_INV_ASID};
-      key_page = clear_cmd[0].op inside {CMD_INV_S1_ADDR, CMD_INV_S1_ADDR_VMID};
-      key_1g = 1'b0;
-    end
-  end
-
-  // Search. An entry matches the context, with global entries skipping only the ASID,
-  // and covers the page at the larger of the two sizes. For a lookup the size is 4 KiB,
-  // for an install this finds every entry that overlaps the new one. An invalidation
-  // compares at the stage-1 page size, so every entry split from one stage-1 page goes
-  // together. Entries are 2 MiB or larger, so the low nine page bits never take part.
+  // Search. An entry matches the context, with global entries skipping the ASID, and
+  // covers the page at the larger of the two sizes. For a lookup the size is 4 KiB, for an
+  // install this finds every entry that overlaps the new one, and an install of a global
+  // entry skips the ASID too. Entries are 2 MiB or larger, so the low nine page bits never
+  // take part.
   always_comb begin
     for (int entry = 0; entry < L2_SUPER_ENTRIES; entry++) begin
       logic whole_gib;
-      whole_gib = clear_turn ? entries[entry].s1_size == PAGE_1G
-          : (entries[entry].size == PAGE_1G || key_1g);
+      whole_gib = entries[entry].size == PAGE_1G || compare_size == PAGE_1G;
       match[entry] = valid[entry]
-          && (!key_world || entries[entry].ctx.world == key_ctx.world)
-          && (!key_enables || (entries[entry].ctx.s1_enable == key_ctx.s1_enable
-                               && entries[entry].ctx.s2_enable == key_ctx.s2_enable))
-          && (!key_vmid || entries[entry].ctx.vmid == key_ctx.vmid)
-          && (!key_asid || entries[entry].ctx.asid == key_ctx.asid || entries[entry].is_global)
-          && (!key_page || (entries[entry].vpn[VPN_WIDTH-1:2*LEVEL_BITS]
-                            == key_vpn[VPN_WIDTH-1:2*LEVEL_BITS]
-                            && (whole_gib || entries[entry].vpn[LEVEL_BITS+:LEVEL_BITS]
-                                == key_vpn[LEVEL_BITS+:LEVEL_BITS])));
+          && entries[entry].ctx.world == compare_ctx.world
+          && entries[entry].ctx.s1_enable == compare_ctx.s1_enable
+          && entries[entry].ctx.s2_enable == compare_ctx.s2_enable
+          && entries[entry].ctx.vmid == compare_ctx.vmid
+          && (compare_global || entries[entry].is_global
+              || entries[entry].ctx.asid == compare_ctx.asid)
+          && entries[entry].vpn[VPN_WIDTH-1:2*LEVEL_BITS]
+             == compare_vpn[VPN_WIDTH-1:2*LEVEL_BITS]
+          && (whole_gib || entries[entry].vpn[LEVEL_BITS+:LEVEL_BITS]
+              == compare_vpn[LEVEL_BITS+:LEVEL_BITS]);
     end
   end
 
   assign compare_hit = compare_valid ? match : '0;
-  assign inv_hit = clear_turn ? match : '0;
+
+  // Clear. A command compares what its scope names, and an address compares at the
+  // stage-1 page size, so every entry split from one stage-1 page goes together.
+  always_comb begin
+    for (int entry = 0; entry < L2_SUPER_ENTRIES; entry++) begin
+      logic whole_gib;
+      whole_gib = entries[entry].s1_size == PAGE_1G;
+      inv_hit[entry] = clear_pending && valid[entry]
+          && (!clear_world || entries[entry].ctx.world == clear_cmd.world)
+          && (!clear_vmid || entries[entry].ctx.vmid == clear_cmd.vmid)
+          && (!clear_asid || entries[entry].is_global
+              || entries[entry].ctx.asid == clear_cmd.asid)
+          && (!clear_page || (entries[entry].vpn[VPN_WIDTH-1:2*LEVEL_BITS]
+                              == clear_cmd.vpn[VPN_WIDTH-1:2*LEVEL_BITS]
+                              && (whole_gib || entries[entry].vpn[LEVEL_BITS+:LEVEL_BITS]
+                                  == clear_cmd.vpn[LEVEL_BITS+:LEVEL_BITS])));
+    end
+  end
 
   // One-hot read
   always_comb begin
@@ -204,6 +177,8 @@ module kt_l2tlb_super
     if (!found) target[victim] = 1'b1;
   end
 
+  // An install in the cycle of a clear is stale and does not write, so the order of the
+  // two does not matter
   always_comb begin
     valid_next = valid;
     valid_next = valid_next & ~inv_hit;

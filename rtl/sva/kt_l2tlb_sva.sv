@@ -30,18 +30,14 @@ module kt_l2tlb_sva
     input logic m_tag_valid,
     input logic [L2_CTX_TAG_WIDTH-1:0] m_tag,
     input logic m_search,
+    input ctx_t m_ctx,
+    input logic [INDEX_WIDTH-1:0] m_index,
+    input logic m_sram_read,
+    input logic [L2_SUPER_ENTRIES-1:0] super_hit,
     input logic [NUM_PORTS-1:0][PEND_TAGS-1:0] request_stale,
     input logic install_write,
     input logic miss_push,
     input logic miss_in_ready,
-    input logic r_valid,
-    input op_kind_e r_kind,
-    input ctx_t r_ctx,
-    input logic [INDEX_WIDTH-1:0] r_index,
-    input logic r_tag_valid,
-    input logic [L2_CTX_TAG_WIDTH-1:0] r_tag,
-    input logic r_sram_read,
-    input logic [L2_SUPER_ENTRIES-1:0] r_super_hit,
     input logic lookup_sram,
     input logic sram_write,
     input logic [L2_WAYS-1:0] install_way_select,
@@ -63,9 +59,8 @@ module kt_l2tlb_sva
     input entry_t super_entries[L2_SUPER_ENTRIES],
     input logic [L2_SUPER_ENTRIES-1:0] super_written,
     input logic clear_push,
-    input logic clear_turn,
-    input logic [1:0] clear_count,
-    input inv_cmd_t clear_head,
+    input logic clear_pending,
+    input inv_cmd_t clear_cmd,
 
     // Flash clear landing on the valid bits
     input logic [L2_CTX_ENTRIES-1:0] flash_tag_q,
@@ -191,21 +186,33 @@ module kt_l2tlb_sva
   assert property (@(posedge clk) disable iff (!rst_n) miss_push |-> miss_in_ready)
   else $error("kt_l2tlb: miss queue overflow");
 
-  // A superpage hit keeps the SRAM off
-  a_super_sram_off :
+  // The SRAM is read only for a lookup that has a context tag and may merge, an SRAM
+  // install or an invalidation read
+  a_sram_read_needed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_valid && r_kind == OP_LOOKUP && r_sram_read |-> r_super_hit == '0)
-  else $error("kt_l2tlb: SRAM read after a superpage hit");
+      m_sram_read |-> m_valid && (m_kind == OP_INV_READ || m_tag_valid))
+  else $error("kt_l2tlb: SRAM read for an operation without a context tag");
 
   // Tag reuse: a tag carried in the pipeline is never reallocated, and a reallocated
-  // tag owns no SRAM entry once its flash clear has landed, a cycle after the allocation
+  // tag owns no SRAM entry but the install's own once its flash clear has landed, a cycle
+  // after the allocation
   logic [1:0] allocate_q;
   logic [1:0][L2_CTX_TAG_WIDTH-1:0] allocate_tag_q;
+  logic written_q;
+  logic [INDEX_WIDTH-1:0] written_index_q;
+  logic [L2_WAYS-1:0] written_way_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) allocate_q <= '0;
-    else allocate_q <= {allocate_q[0], allocate};
-    allocate_tag_q <= {allocate_tag_q[0], allocate_tag};
+    if (!rst_n) begin
+      allocate_q <= '0;
+      written_q  <= 1'b0;
+    end else begin
+      allocate_q <= {allocate_q[0], allocate};
+      written_q  <= sram_write;
+    end
+    allocate_tag_q  <= {allocate_tag_q[0], allocate_tag};
+    written_index_q <= m_index;
+    written_way_q   <= install_way_select;
   end
 
   a_alloc_idle_tag :
@@ -218,7 +225,8 @@ module kt_l2tlb_sva
     reused_tag_held = 1'b0;
     for (int index = 0; index < NUM_SETS; index++) begin
       for (int way = 0; way < L2_WAYS; way++) begin
-        if (meta_valid[index][way] && meta_tag[index][way] == allocate_tag_q[1])
+        if (meta_valid[index][way] && meta_tag[index][way] == allocate_tag_q[1]
+            && !(written_q && written_index_q == INDEX_WIDTH'(index) && written_way_q[way]))
           reused_tag_held = 1'b1;
       end
     end
@@ -231,30 +239,23 @@ module kt_l2tlb_sva
   // SRAM writes and hits use the tag of their own context
   a_write_own_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sram_write |-> r_tag_valid && ctx_valid[r_tag] && ctx_contexts[r_tag] == r_ctx)
+      sram_write |-> m_tag_valid && ctx_valid[m_tag] && ctx_contexts[m_tag] == m_ctx)
   else $error("kt_l2tlb: install under a tag of another context");
 
   a_hit_own_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_sram |-> r_tag_valid && ctx_valid[r_tag] && ctx_contexts[r_tag] == r_ctx)
+      lookup_sram |-> m_tag_valid && ctx_valid[m_tag] && ctx_contexts[m_tag] == m_ctx)
   else $error("kt_l2tlb: SRAM hit under a tag of another context");
 
   // No two valid SRAM entries for one page in one context. The checker keeps its own copy
   // of the page tag written into each way.
   logic [VPN_TAG_WIDTH-1:0] shadow_vpn_tag[NUM_SETS][L2_WAYS];
-  logic written_q;
-  logic [INDEX_WIDTH-1:0] written_index_q;
-  logic [L2_WAYS-1:0] written_way_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) written_q <= 1'b0;
-    else written_q <= sram_write;
-    written_index_q <= r_index;
-    written_way_q   <= install_way_select;
     if (sram_write) begin
       for (int way = 0; way < L2_WAYS; way++) begin
         if (install_way_select[way]) begin
-          shadow_vpn_tag[r_index][way] <= install_vpn_tag;
+          shadow_vpn_tag[m_index][way] <= install_vpn_tag;
         end
       end
     end
@@ -316,42 +317,75 @@ module kt_l2tlb_sva
   assert property (@(posedge clk) disable iff (!rst_n) super_written != '0 |-> !super_duplicate)
   else $error("kt_l2tlb: superpage entry %0d overlaps another valid entry", written_slot);
 
-  // Superpage clears and searches take turns on one comparator per entry. A clear waits
-  // behind at most one search, the one that entered in its apply cycle, and that search is
-  // stale when of the command's world.
-  logic clear_push_q;
+  // Superpage clears run in the cycle after their apply, on comparators of their own. A
+  // search in that cycle entered in the apply cycle, so it is stale when of the command's
+  // world, and an install then writes nothing of that world. After the clear no valid
+  // entry is one that the command names.
+  function automatic logic clear_covers(inv_cmd_t command, entry_t entry);
+    logic same_page;
+    same_page = entry.vpn[VPN_WIDTH-1:2*LEVEL_BITS] == command.vpn[VPN_WIDTH-1:2*LEVEL_BITS]
+        && (entry.s1_size == PAGE_1G
+            || entry.vpn[LEVEL_BITS+:LEVEL_BITS] == command.vpn[LEVEL_BITS+:LEVEL_BITS]);
+    case (command.op)
+      CMD_INV_ALL: clear_covers = 1'b1;
+      CMD_INV_WORLD: clear_covers = entry.ctx.world == command.world;
+      CMD_INV_VMID, CMD_INV_S2_ADDR:
+      clear_covers = entry.ctx.world == command.world && entry.ctx.vmid == command.vmid;
+      CMD_INV_ASID:
+      clear_covers = entry.ctx.world == command.world && entry.ctx.vmid == command.vmid
+          && (entry.is_global || entry.ctx.asid == command.asid);
+      CMD_INV_S1_ADDR_VMID:
+      clear_covers = entry.ctx.world == command.world && entry.ctx.vmid == command.vmid
+          && same_page;
+      CMD_INV_S1_ADDR:
+      clear_covers = entry.ctx.world == command.world && entry.ctx.vmid == command.vmid
+          && (entry.is_global || entry.ctx.asid == command.asid) && same_page;
+      default: clear_covers = 1'b0;
+    endcase
+  endfunction
+
   logic clear_covers_m;
+  logic clear_checked_q;
+  inv_cmd_t clear_checked_cmd_q;
+  logic clear_left;
+  logic clear_pair;
+
+  assign clear_covers_m = clear_pending
+      && (clear_cmd.op == CMD_INV_ALL || clear_cmd.world == m_world);
+  assign clear_pair = clear_pending && clear_push;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) clear_push_q <= 1'b0;
-    else clear_push_q <= clear_push;
+    if (!rst_n) clear_checked_q <= 1'b0;
+    else clear_checked_q <= clear_pending;
+    clear_checked_cmd_q <= clear_cmd;
   end
 
-  assign clear_covers_m = clear_count != '0
-      && (clear_head.op == CMD_INV_ALL || clear_head.world == m_world);
+  always_comb begin
+    clear_left = 1'b0;
+    for (int entry = 0; entry < L2_SUPER_ENTRIES; entry++) begin
+      if (super_valid[entry] && clear_covers(clear_checked_cmd_q, super_entries[entry])) begin
+        clear_left = 1'b1;
+      end
+    end
+  end
 
-  a_clear_turn_free :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_turn |-> !m_search)
-  else $error("kt_l2tlb: superpage clear and search in one cycle");
+  a_clear_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_push |=> clear_pending)
+  else $error("kt_l2tlb: superpage clear not run in the cycle after its apply");
 
-  a_clear_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      clear_count != 2'd3 && (clear_count != 2'd2 || clear_turn))
-  else $error("kt_l2tlb: superpage clear queue overflow");
-
-  a_search_after_clears :
-  assert property (@(posedge clk) disable iff (!rst_n) m_search |-> clear_count == 2'(clear_push_q))
-  else $error("kt_l2tlb: search ahead of an older superpage clear");
+  a_clear_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_checked_q |-> !clear_left)
+  else $error("kt_l2tlb: superpage entry left valid after a clear that covers it");
 
   a_search_stale :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_search && m_kind == OP_LOOKUP && clear_covers_m |-> request_stale[m_port][m_request_tag])
-  else $error("kt_l2tlb: lookup searched before its world's clear without the stale mark");
+  else $error("kt_l2tlb: lookup searched in its world's clear cycle without the stale mark");
 
   a_install_before_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_search && m_kind == OP_INSTALL && clear_covers_m |=> !install_write)
-  else $error("kt_l2tlb: install searched before its world's clear and was written");
+      m_search && m_kind == OP_INSTALL && clear_covers_m |-> !install_write)
+  else $error("kt_l2tlb: install searched in its world's clear cycle and was written");
 
   // A set read in the cycle that a flash clear lands is a lookup that the apply made stale
   a_flash_read_stale :
@@ -361,15 +395,15 @@ module kt_l2tlb_sva
   else $error("kt_l2tlb: lookup read a set with a flashed tag without the stale mark");
 
   // Cover points
-  c_super_hit_sram_off :
+  c_super_hit_sram_read :
   cover property (@(posedge clk) disable iff (!rst_n)
-      r_valid && r_kind == OP_LOOKUP && r_super_hit != '0 && !r_sram_read);
+      m_valid && m_kind == OP_LOOKUP && super_hit != '0 && m_sram_read);
 
-  c_search_in_apply :
-  cover property (@(posedge clk) disable iff (!rst_n) m_search && clear_count != '0);
+  c_search_in_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) m_search && clear_pending);
 
-  c_clear_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_n) clear_count == 2'd2);
+  c_clear_pair :
+  cover property (@(posedge clk) disable iff (!rst_n) clear_pair);
 
   c_flash_read :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -384,6 +418,6 @@ module kt_l2tlb_sva
 
   c_stale_answer_dropped :
   cover property (@(posedge clk) disable iff (!rst_n)
-      r_valid && r_kind == OP_INSTALL && install_stale && install_cause == FAULT_NONE &&
+      m_valid && m_kind == OP_INSTALL && install_stale && install_cause == FAULT_NONE &&
       install_ports != '0);
 endmodule
