@@ -1570,7 +1570,7 @@ int unsigned pair_full_cycles = 0;
 
 // The L2 checker's view of its superpage clear queue
 always @(posedge clk) begin
-  if (rst_n && pair_count_on && dut.u_l2tlb.u_sva.clear_count == 2'd2) pair_full_cycles++;
+  if (rst_n && pair_count_on && dut.u_l2tlb.u_sva.clear_pair) pair_full_cycles++;
 end
 
 // Each port keeps two reads queued, over more pages than its micro-TLB holds. Every eighth read

@@ -444,7 +444,7 @@ module tb_l2tlb;
     if (rst_n && dut.sram_enable_any) sram_enables <= sram_enables + 1;
     if (rst_n && dut.u_arb.grant_inv && dut.u_arb.demand != '0)
       inv_aged_grants <= inv_aged_grants + 1;
-    if (rst_n && dut.sram_write && dut.r_op.ctx == watch_ctx && watch_write_cycle < 0)
+    if (rst_n && dut.sram_write && dut.m_op.ctx == watch_ctx && watch_write_cycle < 0)
       watch_write_cycle <= cycle;
   end
 
