@@ -147,27 +147,38 @@ The L2 pipeline runs as follows, counting from the client handshake:
 Cycle  Step
 =====  =========================================================
 1      Port misses and registers the L2 request
-2      L2 round-robin arbitration (demand ahead of prefetch) and
-       context-table lookup
-3      Superpage compare, SRAM address
-4      SRAM read of the four ways, way compare
-5      Fill flop drives the port's fill bus, port loads its
+2      L2 round-robin arbitration (demand ahead of prefetch),
+       context tag, SRAM address and enable
+3      Superpage compare, SRAM read of the four ways, way compare,
+       answer into the fill flop
+4      Fill flop drives the port's fill bus, port loads its
        downstream register
-6      Request valid downstream
+5      Request valid downstream
 =====  =========================================================
 
-An L2 hit alone therefore adds six cycles. The pipeline takes one operation
+An L2 hit alone therefore adds five cycles. The pipeline takes one operation
 a cycle, so each lookup, install or invalidation set read granted ahead of a
-hit and each superpage clear that it waits for adds one more cycle, and an
-SRAM install in the hit's bank adds two. The budget of eight holds while
-these add at most two cycles, as for the second of a port's pair measured
-below. Four ports that miss in one cycle are granted in cycles 2 to 5, so the
-last of them is valid downstream in cycle 9, one over the budget. With one
-invalidation applying while they wait, the last takes 10 cycles, which
-matches one cycle of a superpage clear on the comparators.
-``l2_hit_four_ports`` of ``make test`` measures both, and the case is a known
-issue (design review DR-57). No lookup enters while the misses waiting for
-the walker and the lookups in the pipeline fill the four-entry miss queue.
+hit adds one more cycle, and an SRAM install in the hit's bank adds two
+(the install writes in cycle 3, the cycle in which the next operation's read
+would start). The budget of eight holds while these add at most three cycles.
+Four ports that miss in one cycle are granted in cycles 2 to 5, so the last
+of them is valid downstream in cycle 8, and an invalidation applying while
+they wait adds nothing, because it takes no cycle of the pipeline.
+``l2_hit_four_ports`` of ``make test`` measures both. A read and a write miss
+on each of the four ports in one cycle are eight lookups, and the last of
+them is granted in cycle 9 and misses the budget (see the known issues). No
+lookup enters while the misses waiting for the walker and the lookup in the
+match stage fill the four-entry miss queue.
+
+The SRAM read starts in the arbitration cycle, before the superpage compare,
+because a compare of the granted request against 64 entries after the grant
+would not leave time for the SRAM's address setup. A lookup that hits a
+superpage therefore still enables one bank. The read is skipped for a lookup
+whose context has no tag in the context table (it can have no SRAM entry)
+and for a ``no_merge`` request, so the SRAM is still enabled only on a
+micro-TLB miss, a prefetch, an install or an address invalidation, never on
+a micro-TLB hit. On the raster decode trace this stays far under the budget
+of 0.05 enables per translation (see the README).
 
 The arbiter grants one operation per cycle. Demand lookups of the four ports
 are served round-robin, and invalidation set reads, installs and prefetch
@@ -181,7 +192,7 @@ The age limit also bounds what the aged grants can add to an L2 hit. After a
 grant a source must wait four more cycles to age again, and the arbiter makes
 at most two aged grants in a row while a demand lookup waits. A demand lookup
 that meets no other demand lookup therefore waits at most two cycles and is
-valid downstream by cycle 8. The proof ``kt_l2tlb_arb`` of ``make formal``
+valid downstream by cycle 7. The proof ``kt_l2tlb_arb`` of ``make formal``
 gives these bounds on the wait in the arbiter:
 
 =====================================================  ==================
@@ -197,22 +208,15 @@ For example, with demand lookups on three ports in every cycle, a prefetch of
 the fourth port enters after four cycles (``prefetch_age`` of ``make test
 TESTS=tb_l2tlb``).
 
-The superpage array has one comparator per entry, and the match-stage search
-and the invalidation clears take turns on it. Every command except the stream
-and sync commands can clear superpage entries. From its apply such a command
-waits in a two-entry clear queue and clears in the first cycle in which the
-match stage holds no search. A lookup or install enters only when no clear
-older than the current cycle's apply will be left, so it may enter in the
-cycle of an apply, and that apply's clear then waits one cycle for it. No
-search enters in the cycle after, so every clear runs one or two cycles after
-its apply.
-
-For example, a port's read and write miss together and reach arbitration in
-cycle 2, where an apply also arrives. The read enters in cycle 2 and the
-clear takes the comparators in cycle 4, the match-stage cycle the write would
-have had. The write enters in cycle 4 instead and is valid downstream in cycle
-8. A second apply in cycle 4 does not hold the write back, because the first
-clear runs in that cycle and leaves only the new one, which runs in cycle 6.
+The superpage array has two comparators per entry, one for the match-stage
+search and one for invalidation clears. Every command except the stream and
+sync commands can clear superpage entries. The apply arrives late in its
+cycle, so the array registers the command and clears in the next cycle. A
+lookup that enters in the cycle of the apply is searched in that next cycle,
+before the clear lands, and the apply marks it stale if it is of the
+command's world. Every later lookup sees the cleared array. An install in the
+clear cycle comes from a walk that the apply made stale when it is of the
+command's world, so it writes nothing the clear should have removed.
 
 The test ``apply_hit_latency`` of ``make test TESTS=tb_l2tlb`` measures the
 downstream cycle against the budget of 8, sweeping the applies over every
@@ -225,32 +229,27 @@ is given.
 Invalidation applies                          Superpage  4 KiB  Second of a
                                               hit        hit    port's pair
 ============================================  =========  =====  ===========
-None                                          6          6      7
-One                                           6          6      8
-Two, two cycles apart                         6          6      8
-Every other cycle                             6          6      8
-Stream command in every cycle                 6          6      7
-World flush in every cycle, 200 cycles        6          6      208
+None                                          5          5      6
+One                                           APPLY_ONE
+Two, two cycles apart                         APPLY_TWO
+Every other cycle                             APPLY_OTHER
+Stream command in every cycle                 APPLY_STREAM
+World flush in every cycle, 200 cycles        APPLY_FLUSH
 ============================================  =========  =====  ===========
 
-Clearing commands in every cycle hold back every search after the first for
-as long as they last, because each clear needs the comparators for a cycle.
-From our reading of kt_inv, it cannot keep that up for long, because flushes
-come from APB writes of at least two cycles each, and ring arrivals and local
-messages each need a four-phase handshake on a ring link. This rate limit has
-not been measured. Two applies in consecutive cycles do occur at the top. A
-flush applies two cycles after its APB write, and a ring arrival that waited
-in the cycle that chose the flush applies in the cycle after it. The two
-clears then wait together behind a lookup that entered in the cycle of the
-first. ``inv_super_clear_pair`` of ``make test`` reaches this with normal
-flushes written back to back and a flooded ring.
+Two applies in consecutive cycles do occur at the top. A flush applies two
+cycles after its APB write, and a ring arrival that waited in the cycle that
+chose the flush applies in the cycle after it. The two clears then run in
+consecutive cycles. ``inv_super_clear_pair`` of ``make test`` reaches this
+with normal flushes written back to back and a flooded ring, and checks the
+reads after the syncs.
 
 The L2 keeps a valid bit and a 4-bit context tag of every SRAM entry in
 flops. A 16-entry context table maps a full context to its tag, which makes
 invalidation by world, VMID or ASID a flash clear. An entry belongs to the
 world of its tag's context, so a world flush is a flash clear of the world's
 tags. The global bit that an address invalidation needs comes with the SRAM
-word in the read stage. A global page read through two ASIDs has a copy under
+word in the match stage. A global page read through two ASIDs has a copy under
 each context's tag, so an ASID command also clears every context of its VMID
 that has held a global entry since its last flash clear. Walks carry the full
 context and look the tag up only when they install, so a walk that outlives
@@ -266,10 +265,10 @@ context that the apply clears is of the command's world, and the apply marks
 a lookup of that world stale as it enters. Its answer goes to its requests and
 is installed nowhere, as for any lookup already in flight at an apply. After
 an allocation the match stage holds the install that took the tag, so no
-lookup reads a set with a reused tag before its flash clear lands. The match
-and read stages carry at most two tags, so only the two-entry table of the
-gate-level build can run out. There an install that finds no free tag waits,
-and no lookup enters until one of the two leaves.
+lookup reads a set with a reused tag before its flash clear lands. The
+install writes its own entry in that cycle, and the write wins over the
+flash clear. Only the match stage carries a tag, so even the two-entry table
+of the gate-level build always has one to allocate.
 
 The request valids of the ports arrive late in the arbitration cycle, so
 nothing after the grant may wait for a context compare. The context table
@@ -530,14 +529,13 @@ Invalidation and consistency
 Each unit applies an invalidation to its flop-held entries in the cycle that
 kt_inv broadcasts it, with three exceptions in the L2 and the walker. The
 walk caches search for the entries to clear with their lookup comparators in
-the next cycle, the L2 superpage array one or two cycles after the broadcast,
-and the L2 valid bits take their flash clear in the next cycle. The walker
-starts no lookup in the broadcast cycle, so the cycle after it is free. The
-L2 may start a lookup in the broadcast cycle, and then none in the next cycle
-while the superpage clear waits. A lookup already under way or started in the
-broadcast cycle that could match a cleared entry is of the command's world,
-so it belongs to an L2 lookup or a walk that the broadcast makes stale, and
-every later lookup sees the cleared entries.
+the next cycle, the L2 superpage array clears on comparators of its own in
+the next cycle, and the L2 valid bits take their flash clear in the next
+cycle. The walker starts no lookup in the broadcast cycle, so the cycle after
+it is free. The L2 keeps taking lookups in every cycle. A lookup already under
+way or started in the broadcast cycle that could match a cleared entry is of
+the command's world, so it belongs to an L2 lookup or a walk that the
+broadcast makes stale, and every later lookup sees the cleared entries.
 
 In the broadcast cycle every carrier of a result of that world is marked
 stale: walks, L2 lookups, pending port requests, prefetches,

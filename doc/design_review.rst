@@ -126,7 +126,8 @@ release, and the case is in the test plan for that part.
        and any conflict made it 9.
      - high
      - The L2 request leaves from the cycle-1 register and the answer goes
-       straight into the downstream register (valid in cycle 6).
+       straight into the downstream register. With the SRAM read started in
+       the arbitration cycle (DR-57) the request is valid in cycle 5.
      - ``dr12_l2_latency`` (top, measured)
    * - DR-13
      - Fifteen address invalidations queued ahead of a secure flush delay it
@@ -301,9 +302,9 @@ release, and the case is in the test plan for that part.
        command removes, and a sync could complete before the clear lands.
      - high
      - No walk step starts in an apply cycle. An L2 lookup may start in one,
-       is stale if it is of the command's world, and no search enters until
-       the superpage clear has run, one or two cycles after the apply
-       (DR-35). A lookup already in flight at the apply is marked stale by it, so its answer installs
+       is stale if it is of the command's world, and the superpage clear
+       runs on comparators of its own in the cycle after the apply, before
+       any later lookup searches (DR-35). A lookup already in flight at the apply is marked stale by it, so its answer installs
        nowhere, an install in the clear cycle is stale when the command
        covers it, and walk-cache installs in that cycle are dropped. A drain
        starts at the earliest one cycle after an apply and ends no sooner
@@ -377,16 +378,16 @@ release, and the case is in the test plan for that part.
        Two applies two cycles apart put the second of a port's AR and AW pair
        in cycle 9.
      - low
-     - The superpage array takes its clears from a two-entry queue, in the
-       first cycle without a search. A lookup or install may enter in the
-       apply cycle, and the next cycle goes to the clear. Commands that clear
-       nothing in the L2 hold nothing back. The second of a pair stays in
-       cycle 8 with one apply, two applies two cycles apart and applies in
-       every other cycle. Clearing commands in every cycle still hold lookups
-       back while they last (listed).
+     - The superpage array clears on a second comparator per entry, in the
+       cycle after the apply, so an apply holds back no lookup at any rate. A
+       lookup or install that enters in the apply cycle is searched before
+       the clear and is stale if of the command's world. (An earlier fix
+       queued the clears for the cycles without a search, which still cost a
+       cycle whenever lookups waited, see DR-57.)
      - ``apply_hit_latency`` of ``tb_l2tlb`` (fails on the old RTL),
-       ``l2_hit_under_inv`` (top), proof ``kt_l2tlb_super``, and the
-       checker's ``a_search_stale``, ``a_install_before_clear`` and
+       ``l2_hit_under_inv`` and ``l2_hit_four_ports`` (top), proof
+       ``kt_l2tlb_super``, and the checker's ``a_clear_complete``,
+       ``a_search_stale``, ``a_install_before_clear`` and
        ``a_flash_read_stale``
    * - DR-36
      - Yosys flattened kt_power, kt_inv and the micro-TLB glue into the top
@@ -653,8 +654,16 @@ release, and the case is in the test plan for that part.
        takes 10 cycles, one more, which matches the cycle that a superpage
        clear takes from the comparators.
      - medium
-     - None in this release. The case is listed as a known issue.
-     - ``l2_hit_four_ports`` (top, measured, listed)
+     - The L2 pipeline is one stage shorter. The SRAM read starts in the
+       arbitration cycle, ahead of the superpage compare, and the compare,
+       the way compare and the answer share the next cycle, so a hit alone
+       is valid downstream in cycle 5. A superpage hit of a context with SRAM
+       entries now enables one bank. Superpage clears run on comparators of
+       their own (DR-35). The four requests are valid after 5, 6, 7 and 8
+       cycles, with or without an invalidation during the lookups.
+     - ``l2_hit_four_ports`` (top, measured, fails on the old RTL),
+       ``apply_hit_latency`` of ``tb_l2tlb``, ``make synth
+       SYNTH_TOP=kt_l2tlb``
    * - DR-58
      - The round-robin picks of the walker and the prefetch age of the L2
        arbiter lengthened input paths of both units. With the port budgets

@@ -342,7 +342,8 @@ local commands waiting, the ring model yields to its turns and the ring
 brings almost no arrivals, so the ring reaches its full rate only in the
 third flood, which fails unless the instance forwards a ring INV during it.
 
-``inv_super_clear_pair`` makes two superpage clears wait in the L2 at once.
+``inv_super_clear_pair`` makes two superpage clears run in the L2 in
+consecutive cycles.
 Secure reads of all four ports cycle over 36 2 MiB pages, more than a
 micro-TLB holds, so they miss and hit the superpage array in nearly every
 cycle. Meanwhile the normal bank writes 40 ``INV_WORLD`` commands back to
@@ -352,8 +353,9 @@ change their tables. The secure ones are invalidated by ``INV_S1_ADDR``
 messages from another ring node and the normal ones by the flushes, and reads
 of them during the burst may use either mapping. After syncs of both banks,
 reads of the changed pages on every port must use the new tables. The test
-watches the L2 checker's clear queue (``u_l2tlb.u_sva.clear_count``) and
-fails unless it held two clears, repeating the burst up to four times.
+watches the L2 checker's ``clear_pair`` (``u_l2tlb.u_sva.clear_pair``, a
+clear running in the cycle of the next clearing apply) and fails unless it
+was seen, repeating the burst up to four times.
 
 The hardest units also have testbenches of their own in ``dv/unit``. Every
 testbench runs with its bound checkers (``rtl/sva``) on, from random initial
@@ -835,7 +837,7 @@ the directed cases play, so the ring node's points count twice in
 A missed cover point fails the stage unless it is listed in
 ``dv/tests/known_issues.list`` as ``cover`` followed by the checker, the point
 and the reason. The list names no cover point at present. An earlier release
-listed the L2 clear queue this way:
+listed a point of the L2 checker this way:
 
 .. code-block:: text
 
@@ -899,10 +901,10 @@ the column names the test written for the case.
        burst still open, once the interleaving has lasted 16
        cycles.
      - ``dr10_interleave`` of ``tb_utlb``
-   * - ``c_super_hit_sram_off`` (kt_l2tlb)
-     - A lookup hits a superpage entry and neither SRAM bank is
-       enabled.
-     - ``superpage_sram_off`` of ``tb_l2tlb``
+   * - ``c_super_hit_sram_read`` (kt_l2tlb)
+     - A lookup hits a superpage entry while the SRAM read that started
+       before the search runs.
+     - SUPER_SRAM_TEST of ``tb_l2tlb``
    * - ``c_demand_over_prefetch`` (kt_l2tlb)
      - A demand lookup is granted while a prefetch lookup waits.
      - ``round_robin`` of ``tb_l2tlb``
@@ -918,12 +920,12 @@ the column names the test written for the case.
      - A prefetch lookup that has waited the age limit is granted over a
        waiting demand lookup.
      - ``prefetch_age`` of ``tb_l2tlb``
-   * - ``c_search_in_apply`` (kt_l2tlb)
-     - A lookup or install searches the superpage array while the clear of
-       the apply in its entry cycle still waits.
+   * - ``c_search_in_clear`` (kt_l2tlb)
+     - A lookup or install searches the superpage array in the cycle in
+       which the clear of the apply in its entry cycle runs.
      - ``apply_hit_latency``, ``random`` of ``tb_l2tlb``
-   * - ``c_clear_queue_full`` (kt_l2tlb)
-     - Two superpage clears wait, the older one taking its turn.
+   * - ``c_clear_pair`` (kt_l2tlb)
+     - A superpage clear runs in the cycle of the next clearing apply.
      - ``apply_hit_latency`` of ``tb_l2tlb``
    * - ``c_flash_read`` (kt_l2tlb)
      - A lookup that entered in the cycle of an apply reads its set while
@@ -977,9 +979,8 @@ the column names the test written for the case.
      - A descriptor read returns a set with V clear for its world.
      - ``ctx_not_permitted_cached`` of ``tb_ctx``
 
-Under ``tb_top``, ``c_clear_queue_full`` needs two clearing applies in
-consecutive cycles while a lookup holds the comparators, which
-``inv_super_clear_pair`` makes.
+Under ``tb_top``, ``c_clear_pair`` needs two clearing applies in
+consecutive cycles, which ``inv_super_clear_pair`` makes.
 
 The random runs of ``tb_ring`` hit the points of ``kt_inv_ring`` in the
 four-node ring, and the directed cases below hit them in ``u_single``. They

@@ -748,25 +748,17 @@ Tests and proofs
 
 Design
 
-- Superpage clears and L2 lookups take turns on one comparator per entry. A
-  lookup may enter in the cycle of an apply, and the next cycle goes to that
-  apply's clear. Clearing commands applied in every cycle hold back every
-  lookup after the first while they last (the second of a pair reaches cycle
-  208 under 200 cycles of world flushes, `make test TESTS=tb_l2tlb`,
-  apply_hit_latency). kt_inv cannot apply in every cycle for long (flushes
-  come from APB writes, ring messages from four-phase handshakes), which is
-  argued from the RTL, not measured. Back-to-back steps of the walk pipeline
-  run at half rate (3 steps in 6 cycles).
-- Four ports that miss their micro-TLBs in the same cycle on pages held in
-  the L2 are valid downstream 6, 7, 8 and 9 cycles after the handshake, so
-  the last misses the L2 hit budget of 8 (design review DR-57). With
-  invalidations of other contexts applying during the lookups, one command
-  or a flood of them, the last takes 10, one cycle more, which matches the
-  cycle that a superpage clear takes from the comparators. `l2_hit_four_ports` measures this and fails, as listed in
-  `dv/tests/known_issues.list`. An L2 hit also waits one cycle for each
-  install, invalidation read or prefetch that has waited the age limit and
-  goes ahead of it, at most two in a row, which is reasoned from the
-  pipeline and not measured at the top.
+- Back-to-back steps of the walk pipeline run at half rate (3 steps in 6
+  cycles).
+- The L2 takes one lookup a cycle, so misses that reach it together wait
+  for each other. Four same-cycle misses (one per port) meet the L2 hit
+  budget of 8 with 5, 6, 7 and 8 cycles. EIGHT_MISSES An L2 hit also waits
+  one cycle for each install, invalidation read or prefetch that has waited
+  the age limit and goes ahead of it, at most two in a row, which is
+  reasoned from the pipeline and not measured at the top.
+- A superpage hit in a context that also holds 4 KiB entries enables one
+  SRAM bank, because the SRAM read starts before the superpage compare to
+  keep the L2 hit at 5 cycles.
 - A node whose only waiting local message is a RESET or a message to send
   again gets no turn, so its wait has no bound under saturating traffic
   (design review DR-33). A reset neighbour's RESET also waits behind SYNCs
