@@ -18,7 +18,10 @@ type
 
   -- ADDRESS: the stage-1 leaf of page V changes, address invalidation of V.
   -- GUEST: the stage-2 leaf of guest page G, which holds V's stage-1 tables,
-  -- changes, guest-address invalidation of G.
+  -- changes, guest-address invalidation of G. Under GUEST the L2 entry of V
+  -- stands for an SRAM entry and a superpage entry alike, because the flash
+  -- clear and the superpage clear both land at the end of the cycle after the
+  -- apply.
   scope_t: enum { ADDRESS, GUEST };
 
   op_kind_t: enum { LOOKUP, INV_READ, INSTALL };
@@ -87,11 +90,13 @@ type
 
   state_t: record
     scope: scope_t;
+    superpage: boolean;
     step: step_t;
     changed: boolean;
     applied: boolean;
     inv_read_wait: boolean;
     window_open: boolean;
+    l2_clear: boolean;
     inv_age: age_t;
     install_age: age_t;
     warm_sync: sync_phase_t;
@@ -107,9 +112,8 @@ type
     downstream: array [boolean] of array [boolean] of count_t;
     walk: array [walk_t] of walk_rec_t;
     install: install_rec_t;
-    stage3: op_rec_t;
-    stage4: op_rec_t;
-    stage5: op_rec_t;
+    match: op_rec_t;
+    l2_fill: op_rec_t;
     fill_nonleaf: fill_rec_t;
     fill_stage2: fill_rec_t;
 
@@ -153,10 +157,10 @@ begin
   if p.install.valid & p.install.epoch = e then
     total := total + 1;
   end;
-  if p.stage3.valid & p.stage3.kind = INSTALL & p.stage3.epoch = e then
+  if p.match.valid & p.match.kind = INSTALL & p.match.epoch = e then
     total := total + 1;
   end;
-  if p.stage4.valid & p.stage4.kind = INSTALL & p.stage4.epoch = e then
+  if p.l2_fill.valid & p.l2_fill.kind = INSTALL & p.l2_fill.epoch = e then
     total := total + 1;
   end;
   if p.fill_nonleaf.valid & p.fill_nonleaf.epoch = e then
@@ -185,9 +189,8 @@ begin
        | p.downstream[true][true] > 0
        | (exists w: walk_t do p.walk[w].active & p.walk[w].old end)
        | (p.install.valid & p.install.old)
-       | op_old(p.stage3)
-       | op_old(p.stage4)
-       | op_old(p.stage5)
+       | op_old(p.match)
+       | op_old(p.l2_fill)
        | (p.fill_nonleaf.valid & p.fill_nonleaf.old)
        | (p.fill_stage2.valid & p.fill_stage2.old);
 end;
@@ -301,25 +304,29 @@ end;
 
 function answered_now(var p: state_t; i: slot_t): boolean;
 begin
-  return p.stage5.valid
-       & ((p.stage5.kind = LOOKUP & p.stage5.hit & p.stage5.slot = i)
-          | (p.stage5.kind = INSTALL & p.stage5.target[i]));
+  return p.l2_fill.valid
+       & ((p.l2_fill.kind = LOOKUP & p.l2_fill.hit & p.l2_fill.slot = i)
+          | (p.l2_fill.kind = INSTALL & p.l2_fill.target[i]));
 end;
 
 -- With warm set, an earlier sync runs first, so that the sync under test
--- reuses the epoch value that the earlier one drained.
-ruleset scope: scope_t; utlb_valid: boolean; l2_valid: boolean;
+-- reuses the epoch value that the earlier one drained. With superpage set, V
+-- is cached in the superpage array, which the address invalidation clears by
+-- its own comparators and not by the set read.
+ruleset scope: scope_t; superpage: boolean; utlb_valid: boolean; l2_valid: boolean;
         nonleaf_valid: boolean; stage2_valid: boolean; warm: boolean do
   startstate "page V cached, then its mapping changes"
   begin
     undefine s;
     s.scope := scope;
+    s.superpage := superpage & scope = ADDRESS;
     s.step := (warm ? 0 : 1);
     s.warm_sync := IDLE;
     s.changed := false;
     s.applied := false;
     s.inv_read_wait := false;
     s.window_open := false;
+    s.l2_clear := false;
     s.inv_age := 0;
     s.install_age := 0;
     s.sync := IDLE;
@@ -344,9 +351,8 @@ ruleset scope: scope_t; utlb_valid: boolean; l2_valid: boolean;
       s.walk[w].active := false;
     end;
     s.install.valid := false;
-    clear_op(s.stage3);
-    clear_op(s.stage4);
-    clear_op(s.stage5);
+    clear_op(s.match);
+    clear_op(s.l2_fill);
     s.fill_nonleaf.valid := false;
     s.fill_stage2.valid := false;
     s.bad_install := false;
@@ -409,58 +415,76 @@ ruleset request: boolean;
         := p.downstream[finish >= 3][finish = 2 | finish = 4] - 1;
     end;
 
-    -- L2 stage 5: answer to the port and micro-TLB fill
-    clear_op(s.stage5);
-    if p.stage5.valid then
-      switch p.stage5.kind
+    -- Fill register to the port and its micro-TLB
+    clear_op(s.l2_fill);
+    if p.l2_fill.valid then
+      switch p.l2_fill.kind
       case LOOKUP:
-        if p.stage5.hit then
-          deliver(p, p.stage5.slot, p.stage5.old);
-          if !p.stage5.stale & !p.slot[p.stage5.slot].stale then
-            write_entry(s.utlb, p.stage5.old, p.applied);
+        if p.l2_fill.hit then
+          deliver(p, p.l2_fill.slot, p.l2_fill.old);
+          if !p.l2_fill.stale & !p.slot[p.l2_fill.slot].stale then
+            write_entry(s.utlb, p.l2_fill.old, p.applied);
           end;
         else
-          s.slot[p.stage5.slot].phase := WALK_WAIT;
+          s.slot[p.l2_fill.slot].phase := WALK_WAIT;
         end;
       case INSTALL:
         for i: slot_t do
-          if p.stage5.target[i] then
-            deliver(p, i, p.stage5.old);
+          if p.l2_fill.target[i] then
+            deliver(p, i, p.l2_fill.old);
           end;
         end;
-        if !p.stage5.stale then
-          write_entry(s.utlb, p.stage5.old, p.applied);
+        if !p.l2_fill.stale then
+          write_entry(s.utlb, p.l2_fill.old, p.applied);
         end;
       case INV_READ:
       end;
     end;
 
-    -- L2 stage 4: SRAM read, install write, set clear
-    if p.stage4.valid then
-      s.stage5 := p.stage4;
-      switch p.stage4.kind
+    -- Match stage: search, read, install, set clear
+    clear_op(s.match);
+    if p.match.valid then
+      s.l2_fill := p.match;
+      switch p.match.kind
       case LOOKUP:
-        s.stage5.hit := p.l2.valid;
+        s.l2_fill.hit := p.l2.valid;
         if p.l2.valid then
-          s.stage5.old := p.l2.old;
-          if p.window_open & p.l2.old then
+          s.l2_fill.old := p.l2.old;
+          if p.window_open & p.l2.old & !p.superpage then
             cover "lookup reads the old entry before the set clear" true;
+          end;
+          if p.l2_clear & p.l2.old then
+            cover "lookup of the apply cycle reads the entry before its clear" true;
           end;
         end;
       case INSTALL:
-        if !p.stage4.stale then
-          write_entry(s.l2, p.stage4.old, p.applied);
+        -- The clear is applied after the write, which is right only because
+        -- an install in the clear cycle is stale
+        if !p.match.stale then
+          assert !p.l2_clear "install writes in the cycle of a clear";
+          write_entry(s.l2, p.match.old, p.applied);
         end;
       case INV_READ:
-        s.l2.valid := false;
+        if !p.superpage then
+          s.l2.valid := false;
+        end;
         s.window_open := false;
       end;
     end;
 
-    -- L2 stage 3
-    s.stage4 := p.stage3;
+    -- The flash clear of the valid bits and the superpage clear land at the
+    -- end of the cycle after the apply, so the match stage of that cycle
+    -- still reads the entry. The lookup there entered in the apply cycle and
+    -- is stale.
+    s.l2_clear := false;
+    if p.l2_clear then
+      if p.l2.valid then
+        cover "superpage entry clears ahead of the set read" p.superpage & p.window_open;
+      end;
+      s.l2.valid := false;
+    end;
 
-    -- L2 stage 2: demand lookups first, unless an invalidation read or an
+    -- Arbitration: demand lookups first, unless an invalidation read or an
     -- install has waited AGE_LIMIT cycles
     found := false;
     for i: slot_t do
@@ -487,23 +511,22 @@ ruleset request: boolean;
       winner := 0;
     end;
 
-    clear_op(s.stage3);
     switch winner
     case 1:
-      new_op(s.stage3, LOOKUP, p.slot[demand].stale | (ADDRESS_WINDOW & p.window_open));
-      s.stage3.slot := demand;
+      new_op(s.match, LOOKUP, p.slot[demand].stale | (ADDRESS_WINDOW & p.window_open));
+      s.match.slot := demand;
       s.slot[demand].phase := IN_L2;
       if p.inv_read_wait then
         cover "demand lookup goes ahead of the invalidation read" true;
       end;
     case 2:
-      new_op(s.stage3, INV_READ, false);
+      new_op(s.match, INV_READ, false);
       s.inv_read_wait := false;
     case 3:
-      new_op(s.stage3, INSTALL, p.install.stale);
-      s.stage3.old := p.install.old;
-      s.stage3.epoch := p.install.epoch;
-      s.stage3.target := p.install.target;
+      new_op(s.match, INSTALL, p.install.stale);
+      s.match.old := p.install.old;
+      s.match.epoch := p.install.epoch;
+      s.match.target := p.install.target;
       s.install.valid := false;
     end;
     if other & winner = 0 & p.inv_read_wait then
@@ -636,11 +659,11 @@ ruleset request: boolean;
     if request then
       if p.utlb.valid then
         s.downstream[p.epoch][p.utlb.old] := s.downstream[p.epoch][p.utlb.old] + 1;
-      elsif p.stage5.valid
-          & ((p.stage5.kind = LOOKUP & p.stage5.hit & !p.slot[p.stage5.slot].stale)
-             | p.stage5.kind = INSTALL)
-          & !p.stage5.stale then
-        s.downstream[p.epoch][p.stage5.old] := s.downstream[p.epoch][p.stage5.old] + 1;
+      elsif p.l2_fill.valid
+          & ((p.l2_fill.kind = LOOKUP & p.l2_fill.hit & !p.slot[p.l2_fill.slot].stale)
+             | p.l2_fill.kind = INSTALL)
+          & !p.l2_fill.stale then
+        s.downstream[p.epoch][p.l2_fill.old] := s.downstream[p.epoch][p.l2_fill.old] + 1;
         cover "request takes the answer of its arrival cycle" true;
       else
         found := false;
@@ -707,8 +730,8 @@ ruleset request: boolean;
         s.window_open := true;
       else
         s.pwc_stage2.valid := false;
-        s.l2.valid := false;
       end;
+      s.l2_clear := p.scope = GUEST | p.superpage;
       for w: walk_t do
         if s.walk[w].active then
           if s.walk[w].phase = L1_READ | s.walk[w].phase = S2_SECOND then
@@ -725,14 +748,11 @@ ruleset request: boolean;
       if s.install.valid then
         s.install.stale := true;
       end;
-      if s.stage3.valid & s.stage3.kind != INV_READ then
-        s.stage3.stale := true;
+      if s.match.valid & s.match.kind != INV_READ then
+        s.match.stale := true;
       end;
-      if s.stage4.valid & s.stage4.kind != INV_READ then
-        s.stage4.stale := true;
-      end;
-      if s.stage5.valid & s.stage5.kind != INV_READ then
-        s.stage5.stale := true;
+      if s.l2_fill.valid & s.l2_fill.kind != INV_READ then
+        s.l2_fill.stale := true;
       end;
       if s.fill_nonleaf.valid then
         s.fill_nonleaf.stale := true;
