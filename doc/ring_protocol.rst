@@ -415,8 +415,8 @@ the ring is stopped or the node holds four unreturned messages.
 Address invalidations in the L2
 -------------------------------
 
-An address invalidation clears the micro-TLBs, the PWC and the superpage flops
-in its broadcast cycle, but the L2 must read the set to find the matching
+An address invalidation clears the micro-TLBs in its broadcast cycle and the
+PWC and the superpage flops in the cycle after it, but the L2 must read the set to find the matching
 ways. That read waits for demand lookups until it reaches the age limit, so
 lookups can still find the old entry after the broadcast. Two rules close this
 window.
@@ -536,9 +536,12 @@ The pipeline model runs one instance cycle by cycle. One port with two pending
 slots requests page V, and misses of the other ports appear only as demand
 lookups that take the bank. The model has two walk slots with their PWC
 lookups (the stage-1 non-leaf entry and two stage-2 lookups of the guest page G
-that holds the tables of V), a walk-to-L2 install queue of one entry, L2 stages
-3 to 5 with the SRAM read in stage 4, the fill bus to micro-TLB 0, PWC fills,
-and the epoch with its counts. Software changes either the stage-1 leaf of V
+that holds the tables of V), a walk-to-L2 install queue of one entry, the L2
+arbitration, the match stage (SRAM read, install write, set clear) and the
+fill register that drives micro-TLB 0, PWC fills, and the epoch with its
+counts. V's L2 entry may sit in the SRAM or in the superpage array. Its flash
+clear and its superpage clear land at the end of the cycle after the apply,
+and the set read of an address invalidation clears an SRAM entry. Software changes either the stage-1 leaf of V
 (address invalidation) or the stage-2 leaf of G (guest-address invalidation),
 then issues the invalidation and a sync, after an optional earlier sync. The
 age limit is 3. The model checks the following properties.
@@ -558,7 +561,7 @@ Model         States      Time      Variants that fail as expected
 ============  ==========  ========  ===========================================
 kt_ring       7,640,144   662 s     no fence, no discard after reset, no
                                     generation
-kt_inv_pipe   51,164      139 s     no address window
+kt_inv_pipe   65,422      67 s      no address window
 kt_ring_turn  4,290,761   95 s      no turn requests (bound exceeded)
 kt_ring_link  1,936       0 s       no null (an acknowledged message was not
                                     taken), no phase (taken twice), no settle
@@ -566,7 +569,9 @@ kt_ring_link  1,936       0 s       no null (an acknowledged message was not
 ============  ==========  ========  ===========================================
 
 The link row comes from a later run of ``make -C dv/model kt_ring_link``,
-after the sender's load and its req became two steps. The whole target, with
+after the sender's load and its req became two steps, and the pipeline row
+from a later ``make model`` after the L2 pipeline lost a stage, with a load
+average of about 8. The whole target, with
 compilation and the variants, took 39 minutes. The
 ring model runs longer than the five minutes we aim for, mostly because of its
 scenario with three resets, and its variant without the generation needed 356
@@ -592,7 +597,7 @@ The models leave out the following.
   checks the bound at three nodes, with three table entries and
   ``TURN_WAIT`` = 2. A node yielding to two nodes at once is reached only at
   that size.
-* The pipeline model has no prefetches, descriptor fills, superpage flops,
+* The pipeline model has no prefetches, descriptor fills,
   splintered contexts, ASID, VMID or world scopes, second world, ring, or
   separate AR and AW lookups, and it has one invalidation per run. A request
   uses the micro-TLB contents of its accept cycle instead of the two-stage hit
