@@ -13,9 +13,8 @@ module kt_l2tlb_ctx
     output logic install_hit,
     output logic [L2_CTX_TAG_WIDTH-1:0] install_tag,
 
-    // Allocation for an install whose context has no tag. Tags carried by the match
-    // and read stages are never chosen, so no lookup in flight can see a reused tag. The
-    // L2 allocates only while at least one tag is free of them.
+    // Allocation for an install whose context has no tag. The tag carried by the match
+    // stage is never chosen, so no lookup in flight can see a reused tag.
     input logic allocate,
     input logic [L2_CTX_ENTRIES-1:0] in_use,
     output logic [L2_CTX_TAG_WIDTH-1:0] allocate_tag,

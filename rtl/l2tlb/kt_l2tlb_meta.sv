@@ -12,7 +12,7 @@ module kt_l2tlb_meta
     output logic [L2_WAYS-1:0][L2_CTX_TAG_WIDTH-1:0] read_tag,
     output logic [LRU_WIDTH-1:0] read_lru,
 
-    // Install, address clear and replacement update, all on the set in the read stage
+    // Install, address clear and replacement update, all on the set in the match stage
     input logic [INDEX_WIDTH-1:0] update_index,
     input logic write_valid,
     input logic [L2_WAYS-1:0] write_way,

@@ -43,8 +43,8 @@ package kt_l2tlb_pkg;
     OP_INV_READ = 2'd2
   } op_kind_e;
 
-  // An operation in the match and read stages. Installs and invalidation reads keep
-  // their payload at the head of their own queue until the read stage retires them.
+  // An operation in the match stage. Installs and invalidation reads keep their payload
+  // at the head of their own queue until the match stage retires them.
   typedef struct packed {
     op_kind_e kind;
     logic [PORT_WIDTH-1:0] port;

@@ -33,6 +33,8 @@ module kt_l2tlb_sva
     input ctx_t m_ctx,
     input logic [INDEX_WIDTH-1:0] m_index,
     input logic m_sram_read,
+    input logic m_no_merge,
+    input logic m_write_sram,
     input logic [L2_SUPER_ENTRIES-1:0] super_hit,
     input logic [NUM_PORTS-1:0][PEND_TAGS-1:0] request_stale,
     input logic install_write,
@@ -40,6 +42,9 @@ module kt_l2tlb_sva
     input logic miss_in_ready,
     input logic lookup_sram,
     input logic sram_write,
+    input logic a_sram_read,
+    input logic a_bank,
+    input logic [L2_BANKS-1:0] bank_write,
     input logic [L2_WAYS-1:0] install_way_select,
     input logic [VPN_TAG_WIDTH-1:0] install_vpn_tag,
 
@@ -186,12 +191,36 @@ module kt_l2tlb_sva
   assert property (@(posedge clk) disable iff (!rst_n) miss_push |-> miss_in_ready)
   else $error("kt_l2tlb: miss queue overflow");
 
-  // The SRAM is read only for a lookup that has a context tag and may merge, an SRAM
-  // install or an invalidation read
+  // The SRAM is read for exactly the lookups that have a context tag and may merge, whether
+  // they hit a superpage or not, the SRAM installs and the invalidation reads
+  logic sram_read_wanted;
+
+  assign sram_read_wanted = m_kind == OP_INV_READ
+      || (m_kind == OP_LOOKUP && m_tag_valid && !m_no_merge)
+      || (m_kind == OP_INSTALL && m_write_sram);
+
   a_sram_read_needed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_sram_read |-> m_valid && (m_kind == OP_INV_READ || m_tag_valid))
-  else $error("kt_l2tlb: SRAM read for an operation without a context tag");
+      m_sram_read |-> m_valid && sram_read_wanted)
+  else $error("kt_l2tlb: SRAM read for an operation that does not use the set");
+
+  a_sram_read_made :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_valid && sram_read_wanted |-> m_sram_read)
+  else $error("kt_l2tlb: no SRAM read for an operation that uses the set");
+
+  // Each bank has one port, so a read never starts on the bank that an install writes
+  a_bank_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) a_sram_read |-> !bank_write[a_bank])
+  else $error("kt_l2tlb: SRAM read and install write on bank %0d in one cycle", a_bank);
+
+  // The allocation skips only the tag in the match stage, so one more must exist
+  initial begin
+    a_ctx_entries :
+    assert (L2_CTX_ENTRIES >= 2)
+    else $error("kt_l2tlb: a context table of %0d entries leaves no tag to allocate",
+                L2_CTX_ENTRIES);
+  end
 
   // Tag reuse: a tag carried in the pipeline is never reallocated, and a reallocated
   // tag owns no SRAM entry but the install's own once its flash clear has landed, a cycle
