@@ -5,7 +5,7 @@
 module tb_l2tlb;
   import kt_pkg::*;
 
-  localparam int HIT_LATENCY = 3;
+  localparam int HIT_LATENCY = 2;
 
   // A port's L2 request leaves its cycle-1 register and is first seen here in cycle 2 of the
   // client transaction. Its fill reaches the port one cycle before downstream VALID, which must
@@ -421,6 +421,7 @@ module tb_l2tlb;
 
   // Counters and measurements
   int sram_enables;
+  int bank_enables[L2_BANKS];
   int walk_requests;
   int merged_walks;
   int hit_fills;
@@ -442,6 +443,9 @@ module tb_l2tlb;
 
   always @(posedge clk) begin
     if (rst_n && dut.sram_enable_any) sram_enables <= sram_enables + 1;
+    for (int bank = 0; bank < L2_BANKS; bank++) begin
+      if (rst_n && dut.bank_enable[bank]) bank_enables[bank] <= bank_enables[bank] + 1;
+    end
     if (rst_n && dut.u_arb.grant_inv && dut.u_arb.demand != '0)
       inv_aged_grants <= inv_aged_grants + 1;
     if (rst_n && dut.sram_write && dut.m_op.ctx == watch_ctx && watch_write_cycle < 0)
@@ -969,6 +973,7 @@ module tb_l2tlb;
     invalidate_per_mille = 3;
     request_count = 0;
     sram_enables = 0;
+    bank_enables = '{default: 0};
     walk_requests = 0;
     merged_walks = 0;
     hit_fills = 0;
@@ -1000,7 +1005,7 @@ module tb_l2tlb;
 
   // Tests
 
-  // L2 hit three cycles after the handshake and one lookup per cycle
+  // L2 hit two cycles after the handshake and one lookup per cycle
   task automatic test_hit_latency();
     ctx_t ctx;
     int id;
@@ -1012,8 +1017,8 @@ module tb_l2tlb;
     $display("MEASURE tb_l2tlb miss_to_fill %0d cycles with a one-cycle walker", min_miss_latency);
     lookup(0, ctx, page(0, 1, 1), id);
     if (requests[id].walked) fail("second access missed");
-    $display("MEASURE tb_l2tlb hit_to_fill %0d cycles target 3",
-             requests[id].fill_cycle - requests[id].accept_cycle);
+    $display("MEASURE tb_l2tlb hit_to_fill %0d cycles target %0d",
+             requests[id].fill_cycle - requests[id].accept_cycle, HIT_LATENCY);
 
     for (int index = 0; index < 8; index++) expect_walk(index % 4, ctx, page(0, 2, index), "fill");
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -1034,32 +1039,72 @@ module tb_l2tlb;
     finish_test();
   endtask
 
-  // Superpage hits leave the SRAM off, a 4 KiB hit enables one bank once
-  task automatic test_superpage_sram_off();
+  // The SRAM read starts in the arbitration cycle, before the superpage search, so every
+  // hit of a context with a tag enables its page's bank once, superpage or not. A context
+  // without a tag and a no_merge request enable no bank.
+  task automatic expect_bank_reads(int port, ctx_t ctx, logic [VPN_WIDTH-1:0] vpn, int reads,
+                                   string what);
+    int counts[L2_BANKS];
+    int cycles_before;
+    counts = bank_enables;
+    cycles_before = sram_enables;
+    expect_hit(port, ctx, vpn, what);
+    repeat (2) @(posedge clk);
+    for (int bank = 0; bank < L2_BANKS; bank++) begin
+      int want;
+      want = (bank == int'(vpn[0])) ? reads : 0;
+      if (bank_enables[bank] - counts[bank] != want)
+        fail($sformatf("%s on vpn %h enabled bank %0d %0d times, expected %0d", what, vpn, bank,
+                       bank_enables[bank] - counts[bank], want));
+    end
+    if (sram_enables - cycles_before != reads)
+      fail($sformatf("%s on vpn %h enabled SRAM in %0d cycles, expected %0d", what, vpn,
+                     sram_enables - cycles_before, reads));
+  endtask
+
+  task automatic test_superpage_sram_read();
     ctx_t ctx;
+    ctx_t bare;
     ctx_t other;
-    int   enables_before;
-    int   id;
-    start_test("superpage_sram_off");
+    logic [VPN_WIDTH-1:0] no_merge_pages[3];
+    int enables_before;
+    int id;
+    start_test("superpage_sram_read");
     ctx = context_of(0, 2, 7);
     expect_walk(0, ctx, page(1, 5, 0), "2M fill");
     expect_walk(1, ctx, page(2, 0, 0), "1G fill");
     expect_walk(2, ctx, page(0, 3, 3), "4K fill");
     repeat (4) @(posedge clk);
+
+    // Superpage hits of a tagged context read one bank each, as a 4 KiB hit does
     enables_before = sram_enables;
     for (int index = 0; index < 6; index++) begin
-      expect_hit(index % 4, ctx, page(1, 5, index * 37), "2M hit");
-      expect_hit((index + 1) % 4, ctx, page(2, index * 50, index * 3), "1G hit");
+      expect_bank_reads(index % 4, ctx, page(1, 5, index * 37), 1, "2M hit");
+      expect_bank_reads((index + 1) % 4, ctx, page(2, index * 50, index * 3), 1, "1G hit");
     end
-    repeat (4) @(posedge clk);
-    if (sram_enables != enables_before)
-      fail($sformatf("superpage hits enabled SRAM %0d times", sram_enables - enables_before));
-    $display("MEASURE tb_l2tlb sram_enables_per_superpage_hit %0.2f target 0",
+    $display("MEASURE tb_l2tlb sram_enables_per_superpage_hit %0.2f target 1",
              real'(sram_enables - enables_before) / 12.0);
-    enables_before = sram_enables;
-    expect_hit(3, ctx, page(0, 3, 3), "4K hit");
+    expect_bank_reads(3, ctx, page(0, 3, 3), 1, "4K hit");
+
+    // No_merge requests of the tagged context read nothing before their walks
+    no_merge_pages = '{page(1, 5, 3), page(2, 0, 9), page(0, 3, 3)};
+    foreach (no_merge_pages[index]) begin
+      enables_before = sram_enables;
+      lookup(index, ctx, no_merge_pages[index], id, 1'b1);
+      if (!requests[id].walked || requests[id].enables_at_walk != enables_before)
+        fail($sformatf("no_merge request on vpn %h enabled SRAM", no_merge_pages[index]));
+    end
+
+    // Superpage hits of a context that never installed a 4 KiB page have no tag and read
+    // nothing. Its entries may replace the ones above at small sizes.
+    bare = context_of(0, 2, 9);
+    expect_walk(3, bare, page(1, 9, 0), "2M fill without a tag");
+    expect_walk(0, bare, page(2, 1, 0), "1G fill without a tag");
     repeat (4) @(posedge clk);
-    if (sram_enables != enables_before + 1) fail("4K hit did not enable SRAM exactly once");
+    for (int index = 0; index < 4; index++) begin
+      expect_bank_reads(index, bare, page(1, 9, index * 5), 0, "2M hit without a tag");
+      expect_bank_reads(index, bare, page(2, index * 9, index), 0, "1G hit without a tag");
+    end
 
     // A context with no tag reads nothing before its walk
     other = context_of(0, 2, 8);
@@ -1808,9 +1853,9 @@ module tb_l2tlb;
     finish_test();
   endtask
 
-  // With two context tags, a lookup of one context in the read stage and one of another in
-  // the match stage carry both. A walk answer of a third context must wait for a free tag
-  // and still install while the lookups go on.
+  // With two context tags, lookups of two contexts take turns in the match stage, which
+  // carries one tag. A walk answer of a third context takes the other and must install
+  // while the lookups go on.
   task automatic test_tag_pressure();
     ctx_t contexts[$];
     ctx_t walked;
@@ -1951,10 +1996,10 @@ module tb_l2tlb;
     command_of.vpn = vpn;
   endfunction
 
-  // One apply, or two applies two cycles apart, at each offset around the request, with every
-  // downstream cycle checked against the budget
+  // One apply, or two applies two cycles apart, at each offset around the request. No apply
+  // may add a cycle to the hit, and every downstream cycle is checked against the budget.
   task automatic sweep_applies(int number, string name, ctx_t ctx, logic [VPN_WIDTH-1:0] vpns[$],
-                               inv_cmd_t command, int applies, inout int worst);
+                               inv_cmd_t command, int applies, int alone, inout int worst);
     string line;
     string what;
     int latency;
@@ -1965,6 +2010,9 @@ module tb_l2tlb;
       timed_hits(number, ctx, vpns, command, offset, offset + 2 * (applies - 1), 2, latency);
       line = {line, $sformatf(" %0d", REQUEST_CYCLE + latency + 1)};
       if (latency > worst) worst = latency;
+      if (latency != alone)
+        fail($sformatf("%s with %s from offset %0d took %0d cycles, alone %0d", name, what,
+                       offset, latency, alone));
       if (REQUEST_CYCLE + latency + 1 > DOWNSTREAM_BUDGET)
         fail($sformatf(
              "%s with %s from offset %0d: downstream VALID in cycle %0d",
@@ -1979,12 +2027,12 @@ module tb_l2tlb;
   endtask
 
   // Hit latency with invalidation traffic, counted as the budget counts it: the request is
-  // first seen in cycle 2 and downstream VALID follows the fill by one cycle. One apply at any
-  // offset, two applies two cycles apart at any offset, and applies in every other cycle must
-  // keep a superpage hit, a 4 KiB hit and the second of two requests of one port (a read and
-  // a write that miss together) within the budget. So must applies in every cycle of a command
-  // that clears nothing in the L2. Applies in every cycle of a command that clears may hold
-  // lookups back only while they last, and the figure is reported.
+  // first seen in cycle 2 and downstream VALID follows the fill by one cycle. Superpage clears
+  // run on comparators of their own in the cycle after the apply, so no apply holds a lookup
+  // back. A superpage hit, a 4 KiB hit and the second of two requests of one port (a read and
+  // a write that miss together) must take exactly as long as alone under one apply at any
+  // offset, two applies two cycles apart at any offset, applies in every other cycle and
+  // applies in every cycle, of a command that clears nothing in the L2 and of one that clears.
   task automatic test_apply_hit_latency();
     ctx_t ctx;
     logic [VPN_WIDTH-1:0] cases[3][$];
@@ -2017,7 +2065,8 @@ module tb_l2tlb;
              "%s alone took %0d cycles, expected %0d", names[number], latency, alone[number]));
       worst = latency;
       foreach (commands[kind]) begin
-        sweep_applies(number, names[number], ctx, cases[number], commands[kind], 1, worst);
+        sweep_applies(number, names[number], ctx, cases[number], commands[kind], 1, alone[number],
+                      worst);
       end
       $display("MEASURE tb_l2tlb %s_one_apply downstream cycle %0d target %0d", names[number],
                REQUEST_CYCLE + worst + 1, DOWNSTREAM_BUDGET);
@@ -2025,7 +2074,8 @@ module tb_l2tlb;
       // Two applies two cycles apart
       worst = alone[number];
       foreach (commands[kind]) begin
-        sweep_applies(number, names[number], ctx, cases[number], commands[kind], 2, worst);
+        sweep_applies(number, names[number], ctx, cases[number], commands[kind], 2, alone[number],
+                      worst);
       end
       $display("MEASURE tb_l2tlb %s_two_applies downstream cycle %0d target %0d", names[number],
                REQUEST_CYCLE + worst + 1, DOWNSTREAM_BUDGET);
@@ -2035,6 +2085,9 @@ module tb_l2tlb;
       for (phase = 0; phase < 2; phase++) begin
         timed_hits(number, ctx, cases[number], commands[2], -6 + phase, 20, 2, latency);
         if (latency > worst) worst = latency;
+        if (latency != alone[number])
+          fail($sformatf("%s with applies in every other cycle from offset %0d took %0d cycles",
+                         names[number], -6 + phase, latency));
         if (REQUEST_CYCLE + latency + 1 > DOWNSTREAM_BUDGET)
           fail($sformatf(
                "%s with applies in every other cycle from offset %0d: downstream VALID in cycle %0d",
@@ -2052,6 +2105,9 @@ module tb_l2tlb;
       timed_hits(number, ctx, cases[number], commands[1], -6, burst, 1, latency);
       $display("MEASURE tb_l2tlb %s_stream_apply_every_cycle_%0d downstream cycle %0d target %0d",
                names[number], burst, REQUEST_CYCLE + latency + 1, DOWNSTREAM_BUDGET);
+      if (latency != alone[number])
+        fail($sformatf("%s under %0d cycles of stream applies took %0d cycles", names[number],
+                       burst, latency));
       if (REQUEST_CYCLE + latency + 1 > DOWNSTREAM_BUDGET)
         fail($sformatf(
              "%s under %0d cycles of stream applies: downstream VALID in cycle %0d",
@@ -2060,11 +2116,11 @@ module tb_l2tlb;
              REQUEST_CYCLE + latency + 1
              ));
       timed_hits(number, ctx, cases[number], commands[2], -6, burst, 1, latency);
-      $display("MEASURE tb_l2tlb %s_apply_every_cycle_%0d downstream cycle %0d", names[number],
-               burst, REQUEST_CYCLE + latency + 1);
-      if (latency > burst + 1 + alone[number])
-        fail($sformatf(
-             "%s under %0d cycles of applies took %0d cycles", names[number], burst, latency));
+      $display("MEASURE tb_l2tlb %s_apply_every_cycle_%0d downstream cycle %0d target %0d",
+               names[number], burst, REQUEST_CYCLE + latency + 1, DOWNSTREAM_BUDGET);
+      if (latency != alone[number])
+        fail($sformatf("%s under %0d cycles of clearing applies took %0d cycles", names[number],
+                       burst, latency));
     end
     finish_test();
   endtask
@@ -2126,7 +2182,7 @@ module tb_l2tlb;
 `endif
 
     if (only == "" || only == "hit_latency") test_hit_latency();
-    if (only == "" || only == "superpage_sram_off") test_superpage_sram_off();
+    if (only == "" || only == "superpage_sram_read") test_superpage_sram_read();
     if (only == "" || only == "miss_install_sizes") test_miss_install_sizes();
     if (only == "" || only == "merged_walk") test_merged_walk();
     if (only == "" || only == "round_robin") test_round_robin();
