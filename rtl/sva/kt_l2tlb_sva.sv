@@ -200,13 +200,11 @@ module kt_l2tlb_sva
       || (m_kind == OP_INSTALL && m_write_sram);
 
   a_sram_read_needed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_sram_read |-> m_valid && sram_read_wanted)
+  assert property (@(posedge clk) disable iff (!rst_n) m_sram_read |-> m_valid && sram_read_wanted)
   else $error("kt_l2tlb: SRAM read for an operation that does not use the set");
 
   a_sram_read_made :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_valid && sram_read_wanted |-> m_sram_read)
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid && sram_read_wanted |-> m_sram_read)
   else $error("kt_l2tlb: no SRAM read for an operation that uses the set");
 
   // Each bank has one port, so a read never starts on the bank that an install writes
@@ -218,8 +216,8 @@ module kt_l2tlb_sva
   initial begin
     a_ctx_entries :
     assert (L2_CTX_ENTRIES >= 2)
-    else $error("kt_l2tlb: a context table of %0d entries leaves no tag to allocate",
-                L2_CTX_ENTRIES);
+    else
+      $error("kt_l2tlb: a context table of %0d entries leaves no tag to allocate", L2_CTX_ENTRIES);
   end
 
   // Tag reuse: a tag carried in the pipeline is never reallocated, and a reallocated

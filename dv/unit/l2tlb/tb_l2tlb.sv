@@ -1054,12 +1054,23 @@ module tb_l2tlb;
       int want;
       want = (bank == int'(vpn[0])) ? reads : 0;
       if (bank_enables[bank] - counts[bank] != want)
-        fail($sformatf("%s on vpn %h enabled bank %0d %0d times, expected %0d", what, vpn, bank,
-                       bank_enables[bank] - counts[bank], want));
+        fail($sformatf(
+             "%s on vpn %h enabled bank %0d %0d times, expected %0d",
+             what,
+             vpn,
+             bank,
+             bank_enables[bank] - counts[bank],
+             want
+             ));
     end
     if (sram_enables - cycles_before != reads)
-      fail($sformatf("%s on vpn %h enabled SRAM in %0d cycles, expected %0d", what, vpn,
-                     sram_enables - cycles_before, reads));
+      fail($sformatf(
+           "%s on vpn %h enabled SRAM in %0d cycles, expected %0d",
+           what,
+           vpn,
+           sram_enables - cycles_before,
+           reads
+           ));
   endtask
 
   task automatic test_superpage_sram_read();
@@ -2011,8 +2022,14 @@ module tb_l2tlb;
       line = {line, $sformatf(" %0d", REQUEST_CYCLE + latency + 1)};
       if (latency > worst) worst = latency;
       if (latency != alone)
-        fail($sformatf("%s with %s from offset %0d took %0d cycles, alone %0d", name, what,
-                       offset, latency, alone));
+        fail($sformatf(
+             "%s with %s from offset %0d took %0d cycles, alone %0d",
+             name,
+             what,
+             offset,
+             latency,
+             alone
+             ));
       if (REQUEST_CYCLE + latency + 1 > DOWNSTREAM_BUDGET)
         fail($sformatf(
              "%s with %s from offset %0d: downstream VALID in cycle %0d",
@@ -2086,8 +2103,12 @@ module tb_l2tlb;
         timed_hits(number, ctx, cases[number], commands[2], -6 + phase, 20, 2, latency);
         if (latency > worst) worst = latency;
         if (latency != alone[number])
-          fail($sformatf("%s with applies in every other cycle from offset %0d took %0d cycles",
-                         names[number], -6 + phase, latency));
+          fail($sformatf(
+               "%s with applies in every other cycle from offset %0d took %0d cycles",
+               names[number],
+               -6 + phase,
+               latency
+               ));
         if (REQUEST_CYCLE + latency + 1 > DOWNSTREAM_BUDGET)
           fail($sformatf(
                "%s with applies in every other cycle from offset %0d: downstream VALID in cycle %0d",
@@ -2106,8 +2127,9 @@ module tb_l2tlb;
       $display("MEASURE tb_l2tlb %s_stream_apply_every_cycle_%0d downstream cycle %0d target %0d",
                names[number], burst, REQUEST_CYCLE + latency + 1, DOWNSTREAM_BUDGET);
       if (latency != alone[number])
-        fail($sformatf("%s under %0d cycles of stream applies took %0d cycles", names[number],
-                       burst, latency));
+        fail($sformatf(
+             "%s under %0d cycles of stream applies took %0d cycles", names[number], burst, latency
+             ));
       if (REQUEST_CYCLE + latency + 1 > DOWNSTREAM_BUDGET)
         fail($sformatf(
              "%s under %0d cycles of stream applies: downstream VALID in cycle %0d",
@@ -2119,8 +2141,10 @@ module tb_l2tlb;
       $display("MEASURE tb_l2tlb %s_apply_every_cycle_%0d downstream cycle %0d target %0d",
                names[number], burst, REQUEST_CYCLE + latency + 1, DOWNSTREAM_BUDGET);
       if (latency != alone[number])
-        fail($sformatf("%s under %0d cycles of clearing applies took %0d cycles", names[number],
-                       burst, latency));
+        fail(
+            $sformatf(
+            "%s under %0d cycles of clearing applies took %0d cycles", names[number], burst, latency
+            ));
     end
     finish_test();
   endtask
