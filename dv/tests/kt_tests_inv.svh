@@ -1093,10 +1093,10 @@ task automatic hit_trial(hit_inv_kind_e kind, int offset, output int seen, outpu
 endtask
 
 // Sweeps one kind of invalidation over a window of offsets and returns the worst latency. With
-// four set every trial is one of four ports missing together, and its latency the worst of the
-// reads that hit, which the caller checks.
+// four (eight) set every trial is one of four ports missing together (with a read and a write
+// each), and its latency the worst of the requests that hit, which the caller checks.
 task automatic hit_sweep(hit_inv_kind_e kind, int first, int last, output int worst,
-                         input bit four = 1'b0);
+                         input bit four = 1'b0, input bit eight = 1'b0);
   bit covered[int];
   bit tried  [int];
   int walked;
@@ -1113,7 +1113,8 @@ task automatic hit_sweep(hit_inv_kind_e kind, int first, int last, output int wo
       if (kind != HIT_INV_RING && (target < first - attempt || target > last)) continue;
       if (tried.exists(target)) continue;
       tried[target] = 1'b1;
-      if (four) four_command_trial(kind, target, seen, cycles);
+      if (eight) eight_command_trial(kind, target, seen, cycles);
+      else if (four) four_command_trial(kind, target, seen, cycles);
       else hit_trial(kind, target, seen, cycles);
       if (cycles < 0) begin
         walked++;
@@ -1124,7 +1125,7 @@ task automatic hit_sweep(hit_inv_kind_e kind, int first, int last, output int wo
                cycles);
       if (seen >= first && seen <= last) covered[seen] = 1'b1;
       if (cycles > worst) worst = cycles;
-      if (!four) begin
+      if (!four && !eight) begin
         directed_check(cycles <= 8, $sformatf(
                        "%s: %s %0d cycles after the handshake: L2 hit after %0d cycles",
                        test_name,
@@ -1378,9 +1379,9 @@ task automatic test_l2_hit_under_inv();
                  ));
 endtask
 
-// Four ports that miss together. Page p is walked by port p + 1 first, so that it is held in the
-// L2 and in no micro-TLB of port p, and then every port reads its own page with the four
-// handshakes in one cycle.
+// Ports that miss together. Page p is walked first by the port after the one that will use it, so
+// that it is held in the L2 and in no micro-TLB of its own port, and then every port reads its
+// own page (and writes another, for the eight-miss trials) with all handshakes in one cycle.
 
 bit [40:0] four_next_va;
 bit four_watch_on = 1'b0;
@@ -1393,15 +1394,16 @@ always @(posedge clk) begin
   end
 end
 
-task automatic four_prime(int unsigned size, output inv_page_t pages[PORTS]);
-  for (int port = 0; port < PORTS; port++) begin
+task automatic four_prime(int unsigned size, int unsigned count, output inv_page_t pages[$]);
+  pages.delete();
+  for (int index = 0; index < int'(count); index++) begin
     if (size == 0) begin
-      pages[port] = inv_map(hit_stream);
+      pages.push_back(inv_map(hit_stream));
     end else begin
-      pages[port] = inv_map(hit_stream, four_next_va, size);
+      pages.push_back(inv_map(hit_stream, four_next_va, size));
       four_next_va += 41'(directed_page_bytes(size));
     end
-    void'(inv_read((port + 1) % PORTS, 4'd0, pages[port], 12'h0, 8'd0));
+    void'(inv_read((index * PORTS / int'(count) + 1) % PORTS, 4'd0, pages[$], 12'h0, 8'd0));
   end
   wait_quiet();
 endtask
@@ -1412,71 +1414,115 @@ inv_page_t four_ready[$];
 
 task automatic four_stock(int unsigned trials);
   for (int trial = 0; trial < int'(trials); trial++) begin
-    inv_page_t pages[PORTS];
-    four_prime(0, pages);
+    inv_page_t pages[$];
+    four_prime(0, PORTS, pages);
     foreach (pages[port]) four_ready.push_back(pages[port]);
   end
 endtask
 
-function automatic void four_queue(inv_page_t pages[PORTS], output int unsigned tags[PORTS]);
-  foreach (pages[port]) tags[port] = inv_read(port, 4'd6, pages[port], 12'h0, 8'd0);
+function automatic int unsigned four_write(int port, inv_page_t page);
+  int unsigned tag;
+  tag = queue_request(
+      port,
+      1'b1,
+      make_request(
+          4'd6, page.va, 8'd0, {1'b0, page.stream.world, 1'b1}, page.stream.sid, 3'd4, BURST_INCR)
+  );
+  watched[tag] = -1;
+  return tag;
 endfunction
 
-// One trial, with a command placed about offset cycles from the reads when with_command is set.
-// cycles gives each port's L2 hit latency, or -1 when its read walked, which shows as a read of
-// its page's stage-1 leaf on the table port, and read_cycles the latency of every read.
-task automatic four_trial(int unsigned size, bit with_command, hit_inv_kind_e kind, int offset,
-                          output int cycles[PORTS], output int read_cycles[PORTS]);
-  inv_page_t pages[PORTS];
-  int unsigned tags[PORTS];
-  longint accepted[PORTS];
+// With writes set, request 2p is the read of port p and request 2p + 1 its write
+function automatic void four_queue(inv_page_t pages[$], bit writes, output int unsigned tags[$]);
+  tags.delete();
+  foreach (pages[request]) begin
+    if (writes && request % 2 == 1) tags.push_back(four_write(request / 2, pages[request]));
+    else
+      tags.push_back(inv_read(writes ? request / 2 : request, 4'd6, pages[request], 12'h0, 8'd0));
+  end
+endfunction
+
+// One trial, with a command placed about offset cycles from the requests when with_command is
+// set. cycles gives each request's L2 hit latency, or -1 when it walked, which shows as a read of
+// its page's stage-1 leaf on the table port, and request_cycles the latency of every request.
+task automatic four_requests(int unsigned size, inv_page_t pages[$], bit writes, bit with_command,
+                             hit_inv_kind_e kind, int offset, output int cycles[$],
+                             output int request_cycles[$]);
+  int unsigned tags[$];
+  longint accepted[$];
   int unsigned ticket;
   bit world;
   bit [3:0] opcode;
+  bit together;
+  string handshakes;
 
-  if (four_ready.size() >= PORTS) foreach (pages[port]) pages[port] = four_ready.pop_front();
-  else four_prime(size, pages);
   if (with_command) hit_command_prepare(kind, offset, world, opcode);
 
-  // Queued between edges, so that the four clients raise ARVALID at the same edge
+  // Queued between edges, so that the clients raise their VALIDs at the same edge
   @(negedge clk);
   clear_counters();
   four_table_read.delete();
   four_watch_on = 1'b1;
   if (!with_command || offset >= 0) begin
-    four_queue(pages, tags);
+    four_queue(pages, writes, tags);
     if (with_command) repeat (offset) @(posedge clk);
   end
   if (with_command) hit_command_send(kind, world, opcode, offset, ticket);
   if (with_command && offset < 0) begin
     repeat (-offset) @(posedge clk);
     @(negedge clk);
-    four_queue(pages, tags);
+    four_queue(pages, writes, tags);
   end
-  foreach (tags[port]) inv_wait_accepted(tags[port], accepted[port]);
+  foreach (tags[request]) begin
+    longint when;
+    inv_wait_accepted(tags[request], when);
+    accepted.push_back(when);
+  end
   if (with_command && kind != HIT_INV_RING) inv_collect(ticket);
   wait_quiet();
   if (with_command) wait_ring_idle();
   four_watch_on = 1'b0;
 
-  directed_check(
-      accepted[1] == accepted[0] && accepted[2] == accepted[0] && accepted[3] == accepted[0],
-      $sformatf(
-      "%s: the four handshakes came in cycles %0d, %0d, %0d and %0d",
-      test_name,
-      accepted[0],
-      accepted[1],
-      accepted[2],
-      accepted[3]
-      ));
-  foreach (pages[port]) begin
+  together = 1'b1;
+  handshakes = "";
+  foreach (accepted[request]) begin
+    together &= accepted[request] == accepted[0];
+    handshakes = {handshakes, request == 0 ? "" : ", ", $sformatf("%0d", accepted[request])};
+  end
+  directed_check(together, $sformatf(
+                 "%s: the %0d handshakes came in cycles %s", test_name, accepted.size(), handshakes
+                 ));
+
+  cycles.delete();
+  request_cycles.delete();
+  foreach (pages[request]) begin
+    int port;
+    bit write;
     bit [39:0] leaf;
+    int seen;
+    port = writes ? request / 2 : request;
+    write = writes && request % 2 == 1;
     leaf = kt_ref_pkg::pte_addr_s1(hit_stream.s1root, hit_stream.s2en, hit_stream.s2root,
-                                   pages[port].va, int'(size));
-    read_cycles[port] = latency[port][0].size() == 1 ? int'(latency[port][0][0]) : 100_000;
-    cycles[port] = four_table_read.exists(leaf) ? -1 : read_cycles[port];
+                                   pages[request].va, int'(size));
+    seen = latency[port][write].size() == 1 ? int'(latency[port][write][0]) : 100_000;
+    request_cycles.push_back(seen);
+    cycles.push_back(four_table_read.exists(leaf) ? -1 : seen);
   end
   if (with_command) four_seen = hit_command_seen(kind, accepted[0]);
+endtask
+
+task automatic four_trial(int unsigned size, bit with_command, hit_inv_kind_e kind, int offset,
+                          output int cycles[PORTS], output int read_cycles[PORTS]);
+  inv_page_t pages[$];
+  int hit_cycles[$];
+  int request_cycles[$];
+  if (four_ready.size() >= PORTS) repeat (PORTS) pages.push_back(four_ready.pop_front());
+  else four_prime(size, PORTS, pages);
+  four_requests(size, pages, 1'b0, with_command, kind, offset, hit_cycles, request_cycles);
+  foreach (cycles[port]) begin
+    cycles[port] = hit_cycles[port];
+    read_cycles[port] = request_cycles[port];
+  end
 endtask
 
 // A sweep trial of hit_sweep: the worst of the reads that hit, or -1 when all four walked
@@ -1683,6 +1729,565 @@ task automatic test_inv_super_clear_pair();
   pair_traffic_on = 1'b0;
   wait_quiet();
   inv_check_after(pair_changed);
+endtask
+
+// Eight misses in one cycle: every port reads one page and writes another, all held in the L2
+
+localparam int unsigned EIGHT_REQUESTS = 2 * PORTS;
+
+int unsigned eight_size;
+int eight_worst_inv[EIGHT_REQUESTS];
+
+function automatic string eight_figures(int cycles[EIGHT_REQUESTS]);
+  string text;
+  text = "";
+  foreach (cycles[request]) begin
+    text = {
+      text,
+      request == 0 ? "" : ", ",
+      $sformatf("s%0d %s %s", request / 2, request % 2 ? "AW" : "AR", hit_figure(cycles[request]))
+    };
+  end
+  return text;
+endfunction
+
+task automatic eight_trial(int unsigned size, bit with_command, hit_inv_kind_e kind, int offset,
+                           output int cycles[EIGHT_REQUESTS]);
+  inv_page_t pages[$];
+  int hit_cycles[$];
+  int request_cycles[$];
+  four_prime(size, EIGHT_REQUESTS, pages);
+  four_requests(size, pages, 1'b1, with_command, kind, offset, hit_cycles, request_cycles);
+  foreach (cycles[request]) cycles[request] = hit_cycles[request];
+endtask
+
+// A sweep trial of hit_sweep: the worst of the requests that hit, or -1 when all eight walked.
+// The worst of each request over the sweeps is kept for the report.
+task automatic eight_command_trial(hit_inv_kind_e kind, int offset, output int seen,
+                                   output int cycles);
+  int request_cycles[EIGHT_REQUESTS];
+  eight_trial(eight_size, 1'b1, kind, offset, request_cycles);
+  seen   = four_seen;
+  cycles = -1;
+  foreach (request_cycles[request]) begin
+    if (request_cycles[request] > cycles) cycles = request_cycles[request];
+    if (request_cycles[request] > eight_worst_inv[request]) begin
+      eight_worst_inv[request] = request_cycles[request];
+    end
+  end
+  $display("INFO %s: %s pages, %s at %0d: %s", test_name, eight_size == 1 ? "2 MiB" : "4 KiB",
+           hit_kind_name(kind), seen, eight_figures(request_cycles));
+endtask
+
+task automatic test_l2_hit_eight_misses();
+  int alone[EIGHT_REQUESTS];
+  int ranked[EIGHT_REQUESTS];
+  int alone_worst;
+  int inv_worst;
+  hit_inv_kind_e kinds[5] = '{
+      HIT_INV_ASID,
+      HIT_INV_S1_ADDR,
+      HIT_INV_VMID_NORMAL,
+      HIT_INV_WORLD_NORMAL,
+      HIT_INV_RING
+  };
+
+  hit_begin();
+  four_next_va = 41'h0_4000_0000;
+
+  // Alone, on 4 KiB pages (SRAM) and 2 MiB pages (superpage array)
+  alone = '{default: 0};
+  ranked = '{default: 0};
+  for (int trial = 0; trial < 8; trial++) begin
+    int cycles[EIGHT_REQUESTS];
+    int sorted[$];
+    eight_trial(trial % 2, 1'b0, HIT_INV_RING, 0, cycles);
+    foreach (cycles[request]) begin
+      directed_check(cycles[request] >= 0, $sformatf(
+                     "l2_hit_eight_misses: alone, the s%0d %s walked instead of hitting the L2",
+                     request / 2,
+                     request % 2 ? "write" : "read"
+                     ));
+      if (cycles[request] > alone[request]) alone[request] = cycles[request];
+      sorted.push_back(cycles[request]);
+    end
+    sorted.sort();
+    foreach (sorted[rank]) if (sorted[rank] > ranked[rank]) ranked[rank] = sorted[rank];
+    $display("INFO l2_hit_eight_misses: alone, %s pages: %s", trial % 2 == 1 ? "2 MiB" : "4 KiB",
+             eight_figures(cycles));
+  end
+  $display("MEASURE l2_hit_eight_misses_alone %s cycles target <= 8", eight_figures(alone));
+  $display(
+      "MEASURE l2_hit_eight_misses_alone_ranked %0d, %0d, %0d, %0d, %0d, %0d, %0d and %0d cycles, first to last, target <= 8",
+      ranked[0], ranked[1], ranked[2], ranked[3], ranked[4], ranked[5], ranked[6], ranked[7]);
+
+  // One apply per trial over every cycle of the eight lookups, which run up to four cycles
+  // longer than those of four ports, on both page sizes
+  eight_worst_inv = '{default: -1};
+  for (int size = 0; size < 2; size++) begin
+    eight_size = size;
+    foreach (kinds[index]) begin
+      int worst;
+      case (kinds[index])
+        HIT_INV_WORLD_NORMAL: hit_sweep(kinds[index], -4, 12, worst, 1'b0, 1'b1);
+        HIT_INV_RING: hit_sweep(kinds[index], -2, 12, worst, 1'b0, 1'b1);
+        default: hit_sweep(kinds[index], -14, 12, worst, 1'b0, 1'b1);
+      endcase
+    end
+  end
+  $display("MEASURE l2_hit_eight_misses_one_inv %s cycles target <= 8", eight_figures(
+           eight_worst_inv));
+
+  alone_worst = 0;
+  inv_worst   = 0;
+  foreach (alone[request]) begin
+    if (alone[request] > alone_worst) alone_worst = alone[request];
+    if (eight_worst_inv[request] > inv_worst) inv_worst = eight_worst_inv[request];
+  end
+  directed_check(alone_worst <= 8 && inv_worst <= 8, $sformatf(
+                 "l2_hit_eight_misses: L2 hits of eight same-cycle misses valid downstream after up to %0d cycles alone and %0d with one apply, budget 8",
+                 alone_worst,
+                 inv_worst
+                 ));
+endtask
+
+// Superpage invalidation under four-port traffic. The ports read 2 MiB pages held in the L2
+// superpage array, more of them than a micro-TLB holds, while software moves some of the pages
+// and invalidates them with every scope that reaches superpage entries, from both banks and from
+// the ring. The moves go through the sync tracker, so every read is checked against the
+// reference model, and may take the old mapping only until a sync that covers the move completes.
+
+typedef struct {
+  inv_page_t page;
+  int owner;
+  bit global_page;
+} super_inv_page_t;
+
+// A and B share a VMID and their stage-2 tables, C has A's ASID under another VMID, and D has
+// A's numbers in the secure world
+localparam int SUPER_INV_A = 0;
+localparam int SUPER_INV_B = 1;
+localparam int SUPER_INV_C = 2;
+localparam int SUPER_INV_D = 3;
+
+directed_stream_t super_inv_streams[4];
+bit [15:0] super_inv_asid[4] = '{16'd40, 16'd41, 16'd40, 16'd40};
+bit [13:0] super_inv_vmid[4] = '{14'd40, 14'd40, 14'd41, 14'd40};
+super_inv_page_t super_inv_pages[$];
+bit super_inv_traffic_on = 1'b0;
+int unsigned super_inv_queued[PORTS];
+
+// Reads queued per page and port since the last sync, at index page * PORTS + port
+int unsigned super_inv_reads[];
+
+function automatic string super_inv_scope(bit [3:0] opcode);
+  case (opcode)
+    INV_S1_ADDR: return "INV_S1_ADDR";
+    INV_S1_ADDR_VMID: return "INV_S1_ADDR_VMID";
+    INV_S2_ADDR: return "INV_S2_ADDR";
+    INV_ASID: return "INV_ASID";
+    INV_VMID: return "INV_VMID";
+    INV_WORLD: return "INV_WORLD";
+    default: return "INV_ALL";
+  endcase
+endfunction
+
+function automatic string super_inv_describe(int index);
+  return $sformatf(
+      "page %h of stream %0d in bank %0d",
+      super_inv_pages[index].page.va,
+      super_inv_pages[index].page.stream.sid,
+      super_inv_pages[index].page.stream.world
+  );
+endfunction
+
+task automatic super_inv_add(int owner, bit [40:0] va);
+  super_inv_page_t entry;
+  entry.page = inv_map(super_inv_streams[owner], va, 1);
+  entry.owner = owner;
+  entry.global_page = 1'b0;
+  super_inv_pages.push_back(entry);
+endtask
+
+// Mapped identically through A and B, as software must map a global page
+task automatic super_inv_add_global(bit [40:0] va);
+  bit [40:0] gpa;
+  bit [39:0] pa;
+  gpa = directed_guest_page(1);
+  pa  = directed_data_page(1);
+  foreach (super_inv_streams[owner]) begin
+    super_inv_page_t entry;
+    if (owner != SUPER_INV_A && owner != SUPER_INV_B) continue;
+    directed_map(super_inv_streams[owner], va, gpa, pa, 1, DIRECTED_PAGE | kt_ref_pkg::PTE_G);
+    entry.page.stream = super_inv_streams[owner];
+    entry.page.va = va;
+    entry.page.old_result = directed_model(entry.page.stream, va, 1'b0);
+    entry.page.new_result = entry.page.old_result;
+    entry.owner = owner;
+    entry.global_page = 1'b1;
+    super_inv_pages.push_back(entry);
+  end
+endtask
+
+// Each port keeps two reads queued and goes through every page in turn, from a starting point
+// of its own, at a random 64-byte line of the 2 MiB page
+task automatic super_inv_traffic();
+  super_inv_traffic_on = 1'b1;
+  fork
+    begin
+      int unsigned count;
+      int unsigned next  [PORTS];
+      count = 0;
+      foreach (next[port]) next[port] = 11 * port;
+      while (super_inv_traffic_on) begin
+        for (int port = 0; port < PORTS; port++) begin
+          if (read_requests[port].size() < 2) begin
+            int index;
+            inv_page_t page;
+            index = int'(next[port] % super_inv_pages.size());
+            page  = super_inv_pages[index].page;
+            page.va += {20'h0, 9'($urandom), 6'($urandom), 6'h0};
+            void'(inv_read(port, 4'(count), page, 12'h0, 8'd0));
+            super_inv_reads[index*PORTS+port]++;
+            super_inv_queued[port]++;
+            next[port]++;
+            count++;
+          end
+        end
+        @(posedge clk);
+      end
+    end
+  join_none
+endtask
+
+// Waits until every port has queued rotations times as many reads as there are pages
+task automatic super_inv_rotate(int unsigned rotations);
+  int unsigned start[PORTS];
+  longint begun;
+  bit done;
+  start = super_inv_queued;
+  begun = longint'(cycle);
+  do begin
+    @(posedge clk);
+    done = 1'b1;
+    foreach (start[port]) begin
+      done &= super_inv_queued[port] - start[port] >= rotations * super_inv_pages.size();
+    end
+  end while (!done && longint'(cycle) - begun < 200_000);
+  directed_check(
+      done, "l2_super_inv_four_ports: the ports did not get through their pages in 200,000 cycles");
+endtask
+
+function automatic int super_inv_pick(int owner, bit global_page);
+  int candidates[$];
+  foreach (super_inv_pages[index]) begin
+    if (super_inv_pages[index].owner == owner &&
+        super_inv_pages[index].global_page == global_page) begin
+      candidates.push_back(index);
+    end
+  end
+  return candidates[$urandom_range(candidates.size()-1)];
+endfunction
+
+// The page of another context at the same VA, or -1
+function automatic int super_inv_twin(int index, int owner);
+  foreach (super_inv_pages[other]) begin
+    if (super_inv_pages[other].owner == owner &&
+        super_inv_pages[other].global_page == super_inv_pages[index].global_page &&
+        super_inv_pages[other].page.va == super_inv_pages[index].page.va) begin
+      return other;
+    end
+  end
+  return -1;
+endfunction
+
+function automatic bit [40:0] super_inv_guest(int owner);
+  bit [40:0] gpa;
+  gpa = directed_guest_page(1);
+  kt_ref_pkg::map_s2(super_inv_streams[owner].s2root, gpa, directed_data_page(1), 1,
+                     DIRECTED_PAGE | kt_ref_pkg::PTE_U);
+  return gpa;
+endfunction
+
+// Table changes. Each is recorded under the page number that its covering address command names,
+// which may be any 4 KiB page inside the 2 MiB page.
+
+function automatic int super_inv_move_s1(int index, bit [40:0] gpa, bit [28:0] page_number);
+  super_inv_page_t entry;
+  directed_stream_t stream;
+  bit [39:0] leaf;
+  bit [63:0] pte;
+  int change;
+  entry = super_inv_pages[index];
+  stream = entry.page.stream;
+  leaf = kt_ref_pkg::pte_addr_s1(stream.s1root, stream.s2en, stream.s2root, entry.page.va, 1);
+  pte = kt_ref_pkg::mem_read64(leaf);
+  change = kt_ref_sync_pkg::tracker::begin_change(
+      kt_ref_sync_pkg::CHANGE_S1_LEAF,
+      stream.world,
+      page_number,
+      super_inv_vmid[entry.owner],
+      super_inv_asid[entry.owner],
+      entry.global_page,
+      stream.s2en,
+      stream.sid,
+      longint'(cycle)
+  );
+  kt_ref_sync_pkg::tracker::change_word(change, leaf, {pte[63:54], 44'(gpa[40:12]), pte[9:0]});
+  table_changed(change);
+  return change;
+endfunction
+
+function automatic bit [40:0] super_inv_guest_of(int index);
+  kt_ref_pkg::result_t result;
+  result = directed_model(super_inv_pages[index].page.stream, super_inv_pages[index].page.va, 1'b0);
+  return result.gpa & ~41'h1F_FFFF;
+endfunction
+
+function automatic int super_inv_move_s2(int index, bit [28:0] page_number);
+  super_inv_page_t entry;
+  directed_stream_t stream;
+  bit [40:0] gpa;
+  bit [39:0] pa;
+  bit [39:0] leaf;
+  bit [63:0] pte;
+  int change;
+  entry = super_inv_pages[index];
+  stream = entry.page.stream;
+  gpa = super_inv_guest_of(index);
+  pa = directed_data_page(1);
+  leaf = kt_ref_pkg::pte_addr_s2(stream.s2root, gpa, 1);
+  pte = kt_ref_pkg::mem_read64(leaf);
+  change = kt_ref_sync_pkg::tracker::begin_change(
+      kt_ref_sync_pkg::CHANGE_S2_LEAF,
+      stream.world,
+      page_number,
+      super_inv_vmid[entry.owner],
+      '0,
+      1'b0,
+      stream.s1en,
+      stream.sid,
+      longint'(cycle)
+  );
+  kt_ref_sync_pkg::tracker::change_word(change, leaf, {pte[63:54], 44'(pa[39:12]), pte[9:0]});
+  table_changed(change);
+  return change;
+endfunction
+
+function automatic bit [28:0] super_inv_inner(bit [40:0] base);
+  return inv_page_number(base) | 29'($urandom_range(511));
+endfunction
+
+// One round: pages of the scope move, the command and a sync covering it are sent from the
+// bank or from a ring model node, and every port then reads every page once more
+task automatic super_inv_round(bit [3:0] opcode, bit from_ring);
+  int changes[$];
+  int moved[$];
+  int owner;
+  int index;
+  int twin;
+  bit world;
+  bit [28:0] page_number;
+  bit [15:0] asid;
+  bit [13:0] vmid;
+  bit [40:0] gpa;
+  bit done;
+  string label;
+
+  world = 1'b1;
+  page_number = '0;
+  asid = '0;
+  vmid = '0;
+  case (opcode)
+    INV_S1_ADDR: begin
+      owner = $urandom_range(SUPER_INV_B, SUPER_INV_A);
+      index = super_inv_pick(owner, 1'b0);
+      page_number = super_inv_inner(super_inv_pages[index].page.va);
+      asid = super_inv_asid[owner];
+      vmid = super_inv_vmid[owner];
+      changes.push_back(super_inv_move_s1(index, super_inv_guest(owner), page_number));
+      moved.push_back(index);
+    end
+    INV_S1_ADDR_VMID: begin
+      do begin
+        index = super_inv_pick(SUPER_INV_B, 1'b0);
+        twin  = super_inv_twin(index, SUPER_INV_A);
+      end while (twin < 0);
+      page_number = super_inv_inner(super_inv_pages[index].page.va);
+      asid = 16'd77;
+      vmid = super_inv_vmid[SUPER_INV_A];
+      changes.push_back(super_inv_move_s1(index, super_inv_guest(SUPER_INV_B), page_number));
+      changes.push_back(super_inv_move_s1(twin, super_inv_guest(SUPER_INV_A), page_number));
+      moved.push_back(index);
+      moved.push_back(twin);
+    end
+    INV_S2_ADDR: begin
+      owner = $urandom_range(1) ? SUPER_INV_C : SUPER_INV_A;
+      index = super_inv_pick(owner, 1'b0);
+      page_number = super_inv_inner(super_inv_guest_of(index));
+      vmid = super_inv_vmid[owner];
+      changes.push_back(super_inv_move_s2(index, page_number));
+      moved.push_back(index);
+    end
+    INV_ASID: begin
+      // A global page moves in both address spaces, and the command names one of them
+      owner = $urandom_range(SUPER_INV_B, SUPER_INV_A);
+      index = super_inv_pick(owner, 1'b0);
+      asid  = super_inv_asid[owner];
+      vmid  = super_inv_vmid[owner];
+      changes.push_back(
+          super_inv_move_s1(
+          index, super_inv_guest(owner), inv_page_number(super_inv_pages[index].page.va)));
+      moved.push_back(index);
+      index = super_inv_pick(SUPER_INV_A, 1'b1);
+      twin  = super_inv_twin(index, SUPER_INV_B);
+      gpa   = super_inv_guest(SUPER_INV_A);
+      changes.push_back(super_inv_move_s1(
+                        index, gpa, inv_page_number(super_inv_pages[index].page.va)));
+      changes.push_back(super_inv_move_s1(twin, gpa, inv_page_number(super_inv_pages[twin].page.va)
+                        ));
+      moved.push_back(index);
+      moved.push_back(twin);
+    end
+    default: begin
+      // INV_VMID moves a page of A and one of B, INV_WORLD one of A and one of C, and INV_ALL
+      // one of A and one of D
+      owner = opcode == INV_VMID ? SUPER_INV_B : opcode == INV_WORLD ? SUPER_INV_C : SUPER_INV_D;
+      world = opcode != INV_ALL;
+      vmid  = opcode == INV_VMID ? super_inv_vmid[SUPER_INV_A] : '0;
+      foreach (super_inv_streams[other]) begin
+        if (other != SUPER_INV_A && other != owner) continue;
+        index = super_inv_pick(other, 1'b0);
+        changes.push_back(
+            super_inv_move_s1(
+            index, super_inv_guest(other), inv_page_number(super_inv_pages[index].page.va)));
+        moved.push_back(index);
+      end
+    end
+  endcase
+  label =
+      $sformatf("%s %s", from_ring ? "ring" : world ? "normal" : "secure", super_inv_scope(opcode));
+
+  repeat ($urandom_range(300)) @(posedge clk);
+  if (from_ring) begin
+    int node;
+    int unsigned uid;
+    node = $urandom_range(2);
+    ring.inject_inv(node, opcode, world, page_number, asid, vmid, 8'd0, uid);
+    ring.inject_sync(node, uid);
+    ring.wait_returned(uid, INV_SYNC_LIMIT, done);
+  end else begin
+    write_command(world, opcode, page_number, asid, vmid);
+    write_command(world, kt_ref_sync_pkg::OP_SYNC);
+    wait_syncs(world, INV_SYNC_LIMIT, done);
+  end
+  directed_check(done, $sformatf(
+                 "l2_super_inv_four_ports: the sync after the %s did not complete", label));
+  foreach (changes[change]) begin
+    directed_check(kt_ref_sync_pkg::changes[changes[change]].covered >= 0, $sformatf(
+                   "l2_super_inv_four_ports: the tracker does not count the move of %s covered after the %s and its sync",
+                   super_inv_describe(
+                       moved[change]
+                   ),
+                   label
+                   ));
+  end
+
+  foreach (super_inv_reads[read]) super_inv_reads[read] = 0;
+  super_inv_rotate(1);
+  foreach (moved[page]) begin
+    for (int port = 0; port < PORTS; port++) begin
+      directed_check(super_inv_reads[moved[page]*PORTS+port] != 0, $sformatf(
+                     "l2_super_inv_four_ports: port %0d did not read %s after the %s and its sync",
+                     port,
+                     super_inv_describe(
+                         moved[page]
+                     ),
+                     label
+                     ));
+    end
+  end
+  $display("INFO l2_super_inv_four_ports: %s of %0d moved pages synced in cycle %0d", label,
+           moved.size(), cycle);
+endtask
+
+task automatic test_l2_super_inv_four_ports();
+  bit [3:0] scopes[7] = '{
+      INV_S1_ADDR,
+      INV_S1_ADDR_VMID,
+      INV_S2_ADDR,
+      INV_ASID,
+      INV_VMID,
+      INV_WORLD,
+      INV_ALL
+  };
+  bit [40:0] base;
+  inv_page_t all[$];
+
+  inv_begin();
+  set_down_latency(1, 4);
+  super_inv_streams[SUPER_INV_A] = directed_stream(1'b1, 8'd40, 1'b1, 1'b1, 16'd40, 14'd40);
+  super_inv_streams[SUPER_INV_B] = directed_stream(1'b1, 8'd41, 1'b1, 1'b1, 16'd41, 14'd40, 1'b0,
+                                                   3'd0, super_inv_streams[SUPER_INV_A].s2root);
+  super_inv_streams[SUPER_INV_C] = directed_stream(1'b1, 8'd42, 1'b1, 1'b1, 16'd40, 14'd41);
+  super_inv_streams[SUPER_INV_D] = directed_stream(1'b0, 8'd40, 1'b1, 1'b1, 16'd40, 14'd40);
+
+  // 42 superpage entries: 20 pages of A, 8 of B (4 at VAs of A), 2 global pages seen through A
+  // and B, and 4 of C and 6 of D, all at VAs of A
+  base = 41'h0_8000_0000;
+  super_inv_pages.delete();
+  for (int index = 0; index < 20; index++)
+    super_inv_add(SUPER_INV_A, base + 41'(index) * 41'h20_0000);
+  for (int index = 0; index < 8; index++) begin
+    super_inv_add(SUPER_INV_B, base + 41'(index < 4 ? index : 16 + index) * 41'h20_0000);
+  end
+  for (int index = 0; index < 2; index++)
+    super_inv_add_global(base + 41'(24 + index) * 41'h20_0000);
+  for (int index = 0; index < 4; index++)
+    super_inv_add(SUPER_INV_C, base + 41'(4 + index) * 41'h20_0000);
+  for (int index = 0; index < 6; index++)
+    super_inv_add(SUPER_INV_D, base + 41'(8 + index) * 41'h20_0000);
+  foreach (super_inv_pages[index]) begin
+    void'(inv_read(index % PORTS, 4'd0, super_inv_pages[index].page, 12'h0, 8'd0));
+  end
+  wait_quiet();
+
+  // Steady traffic: every micro-TLB miss must hit the L2
+  super_inv_reads  = new[super_inv_pages.size() * PORTS];
+  super_inv_queued = '{default: 0};
+  super_inv_traffic();
+  super_inv_rotate(1);
+  clear_counters();
+  super_inv_rotate(2);
+  directed_check(table_reads == 0, $sformatf(
+                 "l2_super_inv_four_ports: %0d table reads while the ports read pages held in the L2",
+                 table_reads
+                 ));
+  for (int port = 0; port < PORTS; port++) begin
+    int misses;
+    misses = 0;
+    foreach (latency[port][0][read]) misses += latency[port][0][read] > 2;
+    $display("INFO l2_super_inv_four_ports: port %0d missed its micro-TLB in %0d of %0d reads",
+             port, misses, latency[port][0].size());
+    directed_check(misses * 8 >= latency[port][0].size(), $sformatf(
+                   "l2_super_inv_four_ports: port %0d missed its micro-TLB in only %0d of %0d reads",
+                   port,
+                   misses,
+                   latency[port][0].size()
+                   ));
+  end
+
+  // Every scope from the banks, then from the ring
+  for (int source = 0; source < 2; source++) begin
+    foreach (scopes[scope]) super_inv_round(scopes[scope], source == 1);
+  end
+
+  super_inv_traffic_on = 1'b0;
+  wait_quiet();
+  wait_ring_idle();
+  check_changes_covered();
+  foreach (super_inv_pages[index]) all.push_back(super_inv_pages[index].page);
+  inv_check_after(all);
 endtask
 
 // Commands
@@ -1930,3 +2535,5 @@ endtask
 `KT_TEST(l2_hit_under_inv)
 `KT_TEST(l2_hit_four_ports)
 `KT_TEST(inv_super_clear_pair)
+`KT_TEST(l2_super_inv_four_ports)
+`KT_TEST(l2_hit_eight_misses)
