@@ -60,7 +60,7 @@ module kt_l2tlb_super_formal
     logic same_guest;
     logic same_asid;
     logic same_page;
-    int offset;
+    int   offset;
     offset = entry.s1_size == PAGE_1G ? 2 * LEVEL_BITS : LEVEL_BITS;
     same_guest = entry.ctx.world == command.world && entry.ctx.vmid == command.vmid;
     same_asid = entry.is_global || entry.ctx.asid == command.asid;
@@ -108,7 +108,7 @@ module kt_l2tlb_super_formal
   logic touched;
 
   assign clearing = apply && !(cmd.op inside {CMD_NONE, CMD_INV_STREAM, CMD_SYNC});
-  assign touched = clear_valid && clear_select[index];
+  assign touched  = clear_valid && clear_select[index];
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
@@ -117,8 +117,7 @@ module kt_l2tlb_super_formal
     if (clearing) pending_cmd <= cmd;
     cleared <= rst_n && pending;
     cleared_cmd <= pending_cmd;
-    kept <= rst_n && dut.valid[index] && !touched
-        && !(pending && covers(pending_cmd, tracked));
+    kept <= rst_n && dut.valid[index] && !touched && !(pending && covers(pending_cmd, tracked));
   end
 
   // Environment. The L2 installs only entries of 2 MiB and 1 GiB from walks whose stage-1
@@ -149,8 +148,9 @@ module kt_l2tlb_super_formal
       if (cleared && dut.valid[index]) assert (!covers(cleared_cmd, tracked));
       if (kept) assert (dut.valid[index]);
       if (dut.valid[index] && !written[index]) assert (kept);
-      assert (compare_hit[index] == (compare_valid && dut.valid[index]
-          && searches(tracked, compare_ctx, compare_vpn, compare_size, compare_global)));
+      assert (compare_hit[index] == (compare_valid && dut.valid[index] && searches(
+          tracked, compare_ctx, compare_vpn, compare_size, compare_global
+      )));
     end
   end
 endmodule
