@@ -55,10 +55,10 @@ proc apply_unit_budgets {design budgets period reference} {
 # Written by syn/budgets.tcl through make budgets, from the make synth netlist of kt_top.
 # Unit, direction, port group, maximum and minimum delay in ps.
 set unit_budgets {
-  {kt_ctx input cfg.world 271 44}
-  {kt_ctx input desc.req_ready 533 63}
-  {kt_ctx input desc.rsp 812 71}
-  {kt_ctx input desc.rsp_valid 562 61}
+  {kt_ctx input cfg.world 274 44}
+  {kt_ctx input desc.req_ready 545 63}
+  {kt_ctx input desc.rsp 797 71}
+  {kt_ctx input desc.rsp_valid 566 61}
   {kt_ctx input inv.apply 567 61}
   {kt_ctx input inv.cmd 263 47}
   {kt_ctx input inv.epoch 266 49}
@@ -67,34 +67,34 @@ set unit_budgets {
   {kt_ctx input ports[0].miss_valid 662 59}
   {kt_ctx input ports[0].miss_world 255 46}
   {kt_ctx input ports[1].miss_sid 257 44}
-  {kt_ctx input ports[1].miss_valid 660 59}
+  {kt_ctx input ports[1].miss_valid 664 58}
   {kt_ctx input ports[1].miss_world 255 46}
   {kt_ctx input ports[2].miss_sid 259 46}
   {kt_ctx input ports[2].miss_valid 661 59}
   {kt_ctx input ports[2].miss_world 250 44}
   {kt_ctx input ports[3].miss_sid 259 46}
-  {kt_ctx input ports[3].miss_valid 655 59}
+  {kt_ctx input ports[3].miss_valid 613 59}
   {kt_ctx input ports[3].miss_world 257 47}
   {kt_ctx output desc.req 167 19}
-  {kt_ctx output desc.req_valid 292 24}
+  {kt_ctx output desc.req_valid 293 24}
   {kt_ctx output idle 1104 33}
   {kt_ctx output inv.pending 321 53}
   {kt_ctx output ports[0].desc_fill_valid 1174 36}
   {kt_ctx output ports[0].desc_fill 1210 22}
   {kt_ctx output ports[0].entries 489 63}
   {kt_ctx output ports[0].miss_ready 352 25}
-  {kt_ctx output ports[1].desc_fill_valid 1133 35}
-  {kt_ctx output ports[1].desc_fill 1222 21}
-  {kt_ctx output ports[1].entries 515 62}
-  {kt_ctx output ports[1].miss_ready 344 25}
+  {kt_ctx output ports[1].desc_fill_valid 1112 35}
+  {kt_ctx output ports[1].desc_fill 1197 21}
+  {kt_ctx output ports[1].entries 470 62}
+  {kt_ctx output ports[1].miss_ready 321 15}
   {kt_ctx output ports[2].desc_fill_valid 1109 35}
   {kt_ctx output ports[2].desc_fill 1203 22}
   {kt_ctx output ports[2].entries 469 65}
   {kt_ctx output ports[2].miss_ready 338 25}
-  {kt_ctx output ports[3].desc_fill_valid 950 35}
-  {kt_ctx output ports[3].desc_fill 1112 22}
-  {kt_ctx output ports[3].entries 511 65}
-  {kt_ctx output ports[3].miss_ready 381 25}
+  {kt_ctx output ports[3].desc_fill_valid 1051 35}
+  {kt_ctx output ports[3].desc_fill 1210 22}
+  {kt_ctx output ports[3].entries 515 65}
+  {kt_ctx output ports[3].miss_ready 371 25}
   {kt_fault input cfg.world 260 44}
   {kt_fault input fq.cons 254 45}
   {kt_fault input rst_n 385 35}
@@ -110,9 +110,9 @@ set unit_budgets {
   {kt_fault input sources[2].record 255 44}
   {kt_fault input sources[2].valid 662 59}
   {kt_fault input sources[3].record 256 45}
-  {kt_fault input sources[3].valid 650 57}
-  {kt_fault input sources[4].record 255 44}
-  {kt_fault input sources[4].valid 556 58}
+  {kt_fault input sources[3].valid 608 57}
+  {kt_fault input sources[4].record 255 45}
+  {kt_fault input sources[4].valid 560 58}
   {kt_fault output fq.overflow_set 49 8}
   {kt_fault output fq.prod 361 36}
   {kt_fault output fq.write_error_set 49 8}
@@ -130,77 +130,77 @@ set unit_budgets {
   {kt_inv_node input cmd.cmd 1358 58}
   {kt_inv_node input cmd.valid 1446 124}
   {kt_inv_node input ctx.pending 421 63}
-  {kt_inv_node input l2.busy 256 46}
-  {kt_inv_node input l2.pending 569 72}
-  {kt_inv_node input ptw.pending 552 62}
+  {kt_inv_node input l2.busy 255 46}
+  {kt_inv_node input l2.pending 511 72}
+  {kt_inv_node input ptw.pending 548 62}
   {kt_inv_node input rst_n 385 35}
   {kt_inv_node input ports[0].pending 747 85}
-  {kt_inv_node input ports[1].pending 726 82}
+  {kt_inv_node input ports[1].pending 797 80}
   {kt_inv_node input ports[2].pending 715 82}
-  {kt_inv_node input ports[3].pending 786 73}
+  {kt_inv_node input ports[3].pending 737 80}
   {kt_inv_node output cmd.free 466 36}
   {kt_inv_node output cmd.ring_reset 116 19}
   {kt_inv_node output cmd.sync_done 470 23}
-  {kt_inv_node output ctx.apply 1328 72}
-  {kt_inv_node output ctx.cmd 1318 65}
+  {kt_inv_node output ctx.apply 1368 72}
+  {kt_inv_node output ctx.cmd 1357 65}
   {kt_inv_node output ctx.epoch 111 21}
   {kt_inv_node output idle 1108 33}
   {kt_inv_node output l2.apply 1086 37}
-  {kt_inv_node output l2.cmd 1475 7}
+  {kt_inv_node output l2.cmd 1360 7}
   {kt_inv_node output l2.epoch 197 33}
-  {kt_inv_node output ptw.apply 605 26}
-  {kt_inv_node output ptw.cmd 718 -7}
+  {kt_inv_node output ptw.apply 661 24}
+  {kt_inv_node output ptw.cmd 723 -7}
   {kt_inv_node output ptw.epoch 123 16}
   {kt_inv_node output ports[0].apply 1162 38}
   {kt_inv_node output ports[0].cmd 1223 56}
   {kt_inv_node output ports[0].epoch 692 40}
-  {kt_inv_node output ports[1].apply 1135 39}
-  {kt_inv_node output ports[1].cmd 1229 54}
-  {kt_inv_node output ports[1].epoch 669 56}
+  {kt_inv_node output ports[1].apply 1195 39}
+  {kt_inv_node output ports[1].cmd 1276 43}
+  {kt_inv_node output ports[1].epoch 699 35}
   {kt_inv_node output ports[2].apply 1301 37}
   {kt_inv_node output ports[2].cmd 1337 58}
   {kt_inv_node output ports[2].epoch 723 64}
-  {kt_inv_node output ports[3].apply 1091 40}
-  {kt_inv_node output ports[3].cmd 1194 42}
-  {kt_inv_node output ports[3].epoch 698 40}
+  {kt_inv_node output ports[3].apply 1242 37}
+  {kt_inv_node output ports[3].cmd 1266 58}
+  {kt_inv_node output ports[3].epoch 632 58}
   {kt_l2tlb input inv.apply 612 79}
-  {kt_l2tlb input inv.cmd 304 59}
+  {kt_l2tlb input inv.cmd 303 59}
   {kt_l2tlb input inv.epoch 313 69}
   {kt_l2tlb input rst_n 385 35}
-  {kt_l2tlb input walk.req_ready 1176 82}
-  {kt_l2tlb input walk.rsp 1063 75}
-  {kt_l2tlb input walk.rsp_valid 570 72}
-  {kt_l2tlb input ports[0].req_valid 613 63}
-  {kt_l2tlb input ports[0].req 256 44}
-  {kt_l2tlb input ports[1].req_valid 668 63}
-  {kt_l2tlb input ports[1].req 258 44}
-  {kt_l2tlb input ports[2].req_valid 671 63}
-  {kt_l2tlb input ports[2].req 260 44}
-  {kt_l2tlb input ports[3].req_valid 659 62}
+  {kt_l2tlb input walk.req_ready 1119 79}
+  {kt_l2tlb input walk.rsp 1057 72}
+  {kt_l2tlb input walk.rsp_valid 489 68}
+  {kt_l2tlb input ports[0].req_valid 610 62}
+  {kt_l2tlb input ports[0].req 258 44}
+  {kt_l2tlb input ports[1].req_valid 666 61}
+  {kt_l2tlb input ports[1].req 253 44}
+  {kt_l2tlb input ports[2].req_valid 665 61}
+  {kt_l2tlb input ports[2].req 258 44}
+  {kt_l2tlb input ports[3].req_valid 617 61}
   {kt_l2tlb input ports[3].req 253 44}
   {kt_l2tlb output idle 1034 17}
-  {kt_l2tlb output inv.busy 205 30}
+  {kt_l2tlb output inv.busy 204 29}
   {kt_l2tlb output inv.pending 263 42}
-  {kt_l2tlb output walk.req 813 9}
-  {kt_l2tlb output walk.req_valid 400 23}
-  {kt_l2tlb output walk.rsp_ready 280 9}
+  {kt_l2tlb output walk.req 771 9}
+  {kt_l2tlb output walk.req_valid 414 23}
+  {kt_l2tlb output walk.rsp_ready 231 9}
   {kt_l2tlb output ports[0].fill_valid 1185 37}
   {kt_l2tlb output ports[0].fill 1141 16}
   {kt_l2tlb output ports[0].req_ready 755 29}
-  {kt_l2tlb output ports[1].fill_valid 1187 35}
-  {kt_l2tlb output ports[1].fill 1188 17}
-  {kt_l2tlb output ports[1].req_ready 609 37}
+  {kt_l2tlb output ports[1].fill_valid 1234 36}
+  {kt_l2tlb output ports[1].fill 1159 17}
+  {kt_l2tlb output ports[1].req_ready 725 35}
   {kt_l2tlb output ports[2].fill_valid 1337 34}
   {kt_l2tlb output ports[2].fill 1267 16}
   {kt_l2tlb output ports[2].req_ready 653 36}
-  {kt_l2tlb output ports[3].fill_valid 1145 37}
-  {kt_l2tlb output ports[3].fill 1117 17}
-  {kt_l2tlb output ports[3].req_ready 569 37}
+  {kt_l2tlb output ports[3].fill_valid 1279 35}
+  {kt_l2tlb output ports[3].fill 1161 17}
+  {kt_l2tlb output ports[3].req_ready 631 36}
   {kt_power input apb_penable 1090 118}
   {kt_power input apb_psel 1090 118}
   {kt_power input client_request 906 126}
   {kt_power input ctx_idle 447 63}
-  {kt_power input gated_idle 794 64}
+  {kt_power input gated_idle 772 64}
   {kt_power input gated_wake 963 71}
   {kt_power input inv_idle 669 71}
   {kt_power input power.accept_enable 252 45}
@@ -219,7 +219,7 @@ set unit_budgets {
   {kt_power output qdeny 940 118}
   {kt_ptw input desc.req 256 45}
   {kt_ptw input desc.req_valid 508 61}
-  {kt_ptw input inv.apply 609 79}
+  {kt_ptw input inv.apply 600 75}
   {kt_ptw input inv.cmd 296 59}
   {kt_ptw input inv.epoch 303 65}
   {kt_ptw input rst_n 385 35}
@@ -229,11 +229,11 @@ set unit_budgets {
   {kt_ptw input table_port.r_last 855 118}
   {kt_ptw input table_port.r_resp 855 118}
   {kt_ptw input table_port.r_valid 855 118}
-  {kt_ptw input walk.req 861 71}
-  {kt_ptw input walk.req_valid 657 74}
+  {kt_ptw input walk.req 837 71}
+  {kt_ptw input walk.req_valid 487 75}
   {kt_ptw input walk.rsp_ready 494 78}
   {kt_ptw output desc.req_ready 281 15}
-  {kt_ptw output desc.rsp 644 12}
+  {kt_ptw output desc.rsp 644 11}
   {kt_ptw output desc.rsp_valid 281 27}
   {kt_ptw output fault.record 337 16}
   {kt_ptw output fault.valid 277 35}
@@ -245,9 +245,9 @@ set unit_budgets {
   {kt_ptw output table_port.ar_prot 705 118}
   {kt_ptw output table_port.ar_valid 705 118}
   {kt_ptw output table_port.r_ready 705 118}
-  {kt_ptw output walk.req_ready 254 37}
-  {kt_ptw output walk.rsp 83 15}
-  {kt_ptw output walk.rsp_valid 248 15}
+  {kt_ptw output walk.req_ready 224 47}
+  {kt_ptw output walk.rsp 84 15}
+  {kt_ptw output walk.rsp_valid 290 33}
   {kt_regs input apb.paddr 1090 118}
   {kt_regs input apb.penable 1125 57}
   {kt_regs input apb.pprot 1090 118}
@@ -271,7 +271,7 @@ set unit_budgets {
   {kt_regs output fq.cons 1432 37}
   {kt_regs output power.accept_enable 204 27}
   {kt_regs output power.clock_gate 132 21}
-  {kt_utlb input cfg.world 271 48}
+  {kt_utlb input cfg.world 274 47}
   {kt_utlb input client.ar_addr 855 118}
   {kt_utlb input client.ar_burst 855 118}
   {kt_utlb input client.ar_cache 855 118}
@@ -293,17 +293,17 @@ set unit_budgets {
   {kt_utlb input client.aw_qos 855 118}
   {kt_utlb input client.aw_size 855 118}
   {kt_utlb input client.aw_user 855 118}
-  {kt_utlb input client.aw_valid 889 98}
+  {kt_utlb input client.aw_valid 891 98}
   {kt_utlb input client.b_ready 855 118}
   {kt_utlb input client.r_ready 855 118}
   {kt_utlb input client.w_data 855 118}
   {kt_utlb input client.w_last 855 118}
   {kt_utlb input client.w_strb 855 118}
-  {kt_utlb input client.w_valid 884 81}
-  {kt_utlb input ctx.desc_fill 779 58}
+  {kt_utlb input client.w_valid 883 78}
+  {kt_utlb input ctx.desc_fill 778 58}
   {kt_utlb input ctx.desc_fill_valid 538 62}
   {kt_utlb input ctx.entries 298 46}
-  {kt_utlb input ctx.miss_ready 1260 80}
+  {kt_utlb input ctx.miss_ready 1261 80}
   {kt_utlb input down.ar_ready 855 118}
   {kt_utlb input down.aw_ready 855 118}
   {kt_utlb input down.b_id 855 118}
@@ -315,12 +315,12 @@ set unit_budgets {
   {kt_utlb input down.r_resp 855 118}
   {kt_utlb input down.r_valid 855 118}
   {kt_utlb input down.w_ready 855 118}
-  {kt_utlb input inv.apply 614 76}
-  {kt_utlb input inv.cmd 306 59}
-  {kt_utlb input inv.epoch 309 64}
-  {kt_utlb input l2.fill 725 44}
-  {kt_utlb input l2.fill_valid 660 57}
-  {kt_utlb input l2.req_ready 1259 147}
+  {kt_utlb input inv.apply 611 76}
+  {kt_utlb input inv.cmd 305 59}
+  {kt_utlb input inv.epoch 310 65}
+  {kt_utlb input l2.fill 644 44}
+  {kt_utlb input l2.fill_valid 661 57}
+  {kt_utlb input l2.req_ready 1160 138}
   {kt_utlb input rst_n 385 35}
   {kt_utlb output client.ar_ready 739 132}
   {kt_utlb output client.aw_ready 739 132}
@@ -332,10 +332,10 @@ set unit_budgets {
   {kt_utlb output client.r_last 705 118}
   {kt_utlb output client.r_resp 705 118}
   {kt_utlb output client.r_valid 705 118}
-  {kt_utlb output client.w_ready 738 129}
-  {kt_utlb output ctx.miss_sid 1006 65}
-  {kt_utlb output ctx.miss_valid 761 53}
-  {kt_utlb output ctx.miss_world 981 90}
+  {kt_utlb output client.w_ready 734 129}
+  {kt_utlb output ctx.miss_sid 1008 65}
+  {kt_utlb output ctx.miss_valid 762 43}
+  {kt_utlb output ctx.miss_world 982 90}
   {kt_utlb output down.ar_addr 705 118}
   {kt_utlb output down.ar_burst 705 118}
   {kt_utlb output down.ar_cache 705 118}
@@ -368,8 +368,8 @@ set unit_budgets {
   {kt_utlb output fault.valid 297 24}
   {kt_utlb output idle 1045 16}
   {kt_utlb output inv.pending 323 41}
-  {kt_utlb output l2.req 1398 7}
-  {kt_utlb output l2.req_valid 1329 24}
+  {kt_utlb output l2.req 1349 7}
+  {kt_utlb output l2.req_valid 1272 23}
   {kt_fault flat table_port.w_strb}
   {kt_fault flat table_port.aw_user}
   {kt_fault flat table_port.aw_qos}
