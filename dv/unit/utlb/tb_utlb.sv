@@ -17,6 +17,13 @@ module tb_utlb;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
+  // The L2 answers a hit 2 cycles after it takes the request, and a walk answer can come
+  // as soon, so the stand-in never answers sooner. The port registers the miss request in
+  // cycle 1, the L2 takes it in cycle 2 when ready, and the answer goes downstream one
+  // cycle after the fill.
+  localparam int L2_ANSWER_MIN = 2;
+  localparam int MISS_CYCLES = 3;
+
   logic clk;
   logic rst_n;
   logic idle;
@@ -97,6 +104,7 @@ module tb_utlb;
   int l2_prefetch_latency;
   int l2_stale_rate;
   int l2_outstanding_limit;
+  int l2_ready_from;
   int ctx_ready_rate;
   int ctx_latency;
   bit [VPN_WIDTH-1:0] slow_vpn[$];
@@ -114,11 +122,12 @@ module tb_utlb;
     resp_latency_max = 2;
     r_interleave = 1'b0;
     l2_ready_rate = 100;
-    l2_latency_min = 3;
-    l2_latency_max = 3;
+    l2_latency_min = L2_ANSWER_MIN;
+    l2_latency_max = L2_ANSWER_MIN;
     l2_prefetch_latency = 0;
     l2_stale_rate = 0;
     l2_outstanding_limit = 0;
+    l2_ready_from = 0;
     ctx_ready_rate = 100;
     ctx_latency = 4;
     slow_vpn.delete();
@@ -877,6 +886,7 @@ module tb_utlb;
 
   fill_t fill_at[int];
   l2_req_t l2_log[$];
+  int l2_take_cycle[$];
   int l2_outstanding;
   bit l2_force_stale;
   bit l2_allow_change;
@@ -919,6 +929,8 @@ module tb_utlb;
     foreach (slow_vpn[i]) begin
       if (slow_vpn[i] == req.addr[VA_WIDTH-1:PAGE_SHIFT]) delay = slow_latency;
     end
+    if (delay < L2_ANSWER_MIN)
+      fail($sformatf("L2 stand-in set to answer %0d cycles after the handshake", delay));
     return delay;
   endfunction
 
@@ -935,7 +947,7 @@ module tb_utlb;
         l2_outstanding--;
       end
       // A limit stands for walks shared with other ports
-      l2.req_ready = chance(l2_ready_rate) &&
+      l2.req_ready = chance(l2_ready_rate) && int'(cycle) >= l2_ready_from &&
           (l2_outstanding_limit == 0 || l2_outstanding < l2_outstanding_limit);
     end
   end
@@ -944,6 +956,7 @@ module tb_utlb;
     if (rst_n && l2.req_valid && l2.req_ready) begin
       int at;
       l2_log.push_back(l2.req);
+      l2_take_cycle.push_back(int'(cycle));
       at = int'(cycle) + l2_delay(l2.req);
       while (fill_at.exists(at)) at++;
       fill_at[at] = l2_answer(l2.req);
@@ -1145,6 +1158,12 @@ module tb_utlb;
     repeat (n) @(posedge clk);
   endtask
 
+  // Stimulus that must land in one cycle fails rather than waits when that cycle has passed
+  task automatic wait_negedge(int target);
+    do @(negedge clk); while (int'(cycle) < target);
+    if (int'(cycle) != target) fail($sformatf("stimulus: cycle %0d already passed", target));
+  endtask
+
   task automatic end_checks();
     int waited;
     wait_done();
@@ -1187,6 +1206,7 @@ module tb_utlb;
     ctx_preload(SID_MAIN, 1'b1);
     ctx_preload(SID_MAIN, 1'b0);
     l2_log.delete();
+    l2_take_cycle.delete();
     l2_force_stale = 1'b0;
     masked_lookups_total += masked_lookups;
     joins_total += joins_in_fill_cycle;
@@ -1267,69 +1287,84 @@ module tb_utlb;
     if (count_l2() != 16) fail("hits made L2 requests");
   endtask
 
+  // Each pass fixes the L2 answer delay, first at the shortest, and expects every miss alone
+  // downstream MISS_CYCLES after that delay. The write of a same-cycle pair to two pages
+  // takes the L2 request register one cycle later.
   task automatic test_l2_hit_latency();
-    txn_c a;
-    txn_c b;
-    txn_c c;
-    txn_c d;
-    txn_c e;
-    txn_c f;
-    int   l2_before;
-    base_setup();
-    map_range(29'h200, 8, perm_all);
+    for (int delay = L2_ANSWER_MIN; delay <= L2_ANSWER_MIN + 1; delay++) begin
+      txn_c a;
+      txn_c b;
+      txn_c c;
+      txn_c d;
+      txn_c e;
+      txn_c f;
+      int l2_before;
+      int alone;
+      bit [VPN_WIDTH-1:0] base;
+      base = 29'h200 + VPN_WIDTH'(29'h40 * (delay - L2_ANSWER_MIN));
+      alone = MISS_CYCLES + delay;
+      l2_latency_min = delay;
+      l2_latency_max = delay;
+      map_range(base, 8, perm_all);
 
-    a = new_txn(1'b0, 4'd1, page_addr(29'h200), SID_MAIN, 1'b1, 8'd0, cycle + 4);
-    send(a);
-    wait_done();
-    b = new_txn(1'b1, 4'd1, page_addr(29'h201), SID_MAIN, 1'b1, 8'd0, cycle + 4);
-    send(b);
-    wait_done();
-    c = new_txn(1'b0, 4'd2, page_addr(29'h202), SID_MAIN, 1'b1, 8'd0, cycle + 4);
-    d = new_txn(1'b1, 4'd2, page_addr(29'h203), SID_MAIN, 1'b1, 8'd0, cycle + 4);
-    send(c);
-    send(d);
-    wait_done();
-    l2_before = count_l2();
-    e = new_txn(1'b0, 4'd3, page_addr(29'h204, 64), SID_MAIN, 1'b1, 8'd0, cycle + 4);
-    f = new_txn(1'b1, 4'd3, page_addr(29'h204, 128), SID_MAIN, 1'b1, 8'd0, cycle + 4);
-    send(e);
-    send(f);
-    wait_done();
-
-    $display(
-        "  L2 hit: read %0d, write %0d, same-cycle read %0d and write %0d, same page %0d and %0d",
-        a.down_cycle - a.accept_cycle, b.down_cycle - b.accept_cycle,
-        c.down_cycle - c.accept_cycle, d.down_cycle - d.accept_cycle,
-        e.down_cycle - e.accept_cycle, f.down_cycle - f.accept_cycle);
-    if (a.down_cycle - a.accept_cycle != 6) fail("read L2 hit did not take 6 cycles");
-    if (b.down_cycle - b.accept_cycle != 6) fail("write L2 hit did not take 6 cycles");
-    if (c.accept_cycle != d.accept_cycle) fail("same-cycle misses were not accepted together");
-    if (c.down_cycle - c.accept_cycle != 6 || d.down_cycle - d.accept_cycle != 7) begin
-      fail("same-cycle read and write misses did not take 6 and 7 cycles");
-    end
-    if (e.down_cycle - e.accept_cycle != 6 || f.down_cycle - f.accept_cycle != 6) begin
-      fail("same-cycle misses to one page did not both take 6 cycles");
-    end
-    if (count_l2() - l2_before != 1) fail("same-cycle misses to one page made two L2 requests");
-
-    // Back-to-back misses to 16 pages: one per cycle, each still an L2 hit in 6
-    begin
-      txn_c misses[$];
-      int   start;
-      int   slow;
-      map_range(29'h220, 16, perm_all);
-      start = cycle + 4;
-      for (int i = 0; i < 16; i++) begin
-        misses.push_back(new_txn(1'b0, 4'(i), page_addr(29'h220 + i), SID_MAIN, 1'b1, 8'd0, start));
-        send(misses[i]);
-      end
+      a = new_txn(1'b0, 4'd1, page_addr(base), SID_MAIN, 1'b1, 8'd0, cycle + 4);
+      send(a);
       wait_done();
-      slow = 0;
-      foreach (misses[i]) if (misses[i].down_cycle - misses[i].accept_cycle != 6) slow++;
-      $display("  16 back-to-back misses accepted over %0d cycles, %0d not in 6",
-               misses[15].accept_cycle - misses[0].accept_cycle + 1, slow);
-      if (misses[15].accept_cycle - misses[0].accept_cycle != 15) fail("misses stalled the client");
-      if (slow != 0) fail("back-to-back misses did not each take 6 cycles");
+      b = new_txn(1'b1, 4'd1, page_addr(base + 1), SID_MAIN, 1'b1, 8'd0, cycle + 4);
+      send(b);
+      wait_done();
+      c = new_txn(1'b0, 4'd2, page_addr(base + 2), SID_MAIN, 1'b1, 8'd0, cycle + 4);
+      d = new_txn(1'b1, 4'd2, page_addr(base + 3), SID_MAIN, 1'b1, 8'd0, cycle + 4);
+      send(c);
+      send(d);
+      wait_done();
+      l2_before = count_l2();
+      e = new_txn(1'b0, 4'd3, page_addr(base + 4, 64), SID_MAIN, 1'b1, 8'd0, cycle + 4);
+      f = new_txn(1'b1, 4'd3, page_addr(base + 4, 128), SID_MAIN, 1'b1, 8'd0, cycle + 4);
+      send(e);
+      send(f);
+      wait_done();
+
+      $display(
+          "  L2 answer in %0d: read %0d, write %0d, same-cycle read %0d and write %0d, same page %0d and %0d",
+          delay, a.down_cycle - a.accept_cycle, b.down_cycle - b.accept_cycle,
+          c.down_cycle - c.accept_cycle, d.down_cycle - d.accept_cycle,
+          e.down_cycle - e.accept_cycle, f.down_cycle - f.accept_cycle);
+      if (a.down_cycle - a.accept_cycle != alone)
+        fail($sformatf("read L2 hit did not take %0d cycles", alone));
+      if (b.down_cycle - b.accept_cycle != alone)
+        fail($sformatf("write L2 hit did not take %0d cycles", alone));
+      if (c.accept_cycle != d.accept_cycle) fail("same-cycle misses were not accepted together");
+      if (c.down_cycle - c.accept_cycle != alone || d.down_cycle - d.accept_cycle != alone + 1) begin
+        fail($sformatf(
+             "same-cycle read and write misses did not take %0d and %0d cycles", alone, alone + 1));
+      end
+      if (e.down_cycle - e.accept_cycle != alone || f.down_cycle - f.accept_cycle != alone) begin
+        fail($sformatf("same-cycle misses to one page did not both take %0d cycles", alone));
+      end
+      if (count_l2() - l2_before != 1) fail("same-cycle misses to one page made two L2 requests");
+
+      // Back-to-back misses to 16 pages, one per cycle, each still an L2 hit alone
+      begin
+        txn_c misses[$];
+        int   start;
+        int   slow;
+        map_range(base + 29'h20, 16, perm_all);
+        start = cycle + 4;
+        for (int i = 0; i < 16; i++) begin
+          misses.push_back(new_txn(
+                           1'b0, 4'(i), page_addr(base + 29'h20 + i), SID_MAIN, 1'b1, 8'd0, start));
+          send(misses[i]);
+        end
+        wait_done();
+        slow = 0;
+        foreach (misses[i]) if (misses[i].down_cycle - misses[i].accept_cycle != alone) slow++;
+        $display("  16 back-to-back misses accepted over %0d cycles, %0d not in %0d",
+                 misses[15].accept_cycle - misses[0].accept_cycle + 1, slow, alone);
+        if (misses[15].accept_cycle - misses[0].accept_cycle != 15)
+          fail("misses stalled the client");
+        if (slow != 0) fail($sformatf("back-to-back misses did not each take %0d cycles", alone));
+      end
     end
   endtask
 
@@ -1395,7 +1430,7 @@ module tb_utlb;
 
     // Many IDs, random backpressure; order is checked by the scoreboard
     slow_vpn.delete();
-    l2_latency_min = 3;
+    l2_latency_min = L2_ANSWER_MIN;
     l2_latency_max = 30;
     down_ar_rate = 70;
     down_aw_rate = 70;
@@ -1494,22 +1529,29 @@ module tb_utlb;
   task automatic test_dr02_same_cycle();
     int fill_cycle;
     base_setup();
-    // Part a: a second request meets the pending page at every offset around its fill
-    l2_latency_min = 3;
-    l2_latency_max = 3;
-    for (int offset = 1; offset <= 6; offset++) begin
-      bit [VPN_WIDTH-1:0] vpn;
-      int start;
-      vpn = 29'h600 + VPN_WIDTH'(offset);
-      map_page(main_ctx, vpn, PAGE_4K, ppn_of(vpn), perm_all);
-      start = cycle + 4;
-      send(new_txn(1'b0, 4'd1, page_addr(vpn), SID_MAIN, 1'b1, 8'd0, start));
-      send(new_txn(1'b0, 4'd2, page_addr(vpn, 64), SID_MAIN, 1'b1, 8'd0, start + offset));
-      send(new_txn(1'b1, 4'd3, page_addr(vpn, 128), SID_MAIN, 1'b1, 8'd0, start + offset));
-      wait_done();
+    // Part a: a second request meets the pending page at every offset around its fill, at the
+    // shortest L2 answer and one cycle later
+    for (int delay = L2_ANSWER_MIN; delay <= L2_ANSWER_MIN + 1; delay++) begin
+      int joins_before;
+      joins_before   = joins_in_fill_cycle;
+      l2_latency_min = delay;
+      l2_latency_max = delay;
+      for (int offset = 1; offset <= 6; offset++) begin
+        bit [VPN_WIDTH-1:0] vpn;
+        int start;
+        vpn = 29'h600 + VPN_WIDTH'(16 * (delay - L2_ANSWER_MIN) + offset);
+        map_page(main_ctx, vpn, PAGE_4K, ppn_of(vpn), perm_all);
+        start = cycle + 4;
+        send(new_txn(1'b0, 4'd1, page_addr(vpn), SID_MAIN, 1'b1, 8'd0, start));
+        send(new_txn(1'b0, 4'd2, page_addr(vpn, 64), SID_MAIN, 1'b1, 8'd0, start + offset));
+        send(new_txn(1'b1, 4'd3, page_addr(vpn, 128), SID_MAIN, 1'b1, 8'd0, start + offset));
+        wait_done();
+      end
+      $display("  joins in the fill cycle with the L2 answer in %0d: %0d", delay,
+               joins_in_fill_cycle - joins_before);
+      if (joins_in_fill_cycle == joins_before)
+        fail($sformatf("no request met a pending page in its fill cycle, answer in %0d", delay));
     end
-    $display("  joins in the fill cycle: %0d", joins_in_fill_cycle);
-    if (joins_in_fill_cycle == 0) fail("no request met a pending page in its fill cycle");
 
     // Part b: fill all 32 entries, then probe each victim in the cycle it is replaced
     map_range(29'h700, 32, perm_all);
@@ -1518,8 +1560,10 @@ module tb_utlb;
     for (int i = 0; i < 32; i++)
       send(new_txn(1'b0, 4'd0, page_addr(29'h700 + VPN_WIDTH'(i)), SID_MAIN, 1'b1));
     wait_done();
+    l2_latency_min = L2_ANSWER_MIN;
+    l2_latency_max = L2_ANSWER_MIN;
     for (int i = 0; i < 32; i++) begin
-      fill_cycle = cycle + 4 + 5;
+      fill_cycle = cycle + 4 + MISS_CYCLES - 1 + L2_ANSWER_MIN;
       send(new_txn(1'b0, 4'd1, page_addr(29'h800 + VPN_WIDTH'(i)), SID_MAIN, 1'b1, 8'd0, cycle + 4
            ));
       for (int k = 0; k < 32; k += 8) begin
@@ -1759,6 +1803,7 @@ module tb_utlb;
     world_prefetch[1] = 1'b0;
     update_cfg();
     l2_log.delete();
+    l2_take_cycle.delete();
     send(new_txn(1'b0, 4'd5, page_addr(29'hC05), SID_MAIN, 1'b1));
     wait_done();
     wait_cycles(20);
@@ -2142,6 +2187,7 @@ module tb_utlb;
     for (int i = 0; i < CTX_ENTRIES; i++) ctx_slots[i] = '0;
     ctx.entries = ctx_slots;
     l2_log.delete();
+    l2_take_cycle.delete();
     ctx_preload(SID_MAIN, 1'b1);
 
     // A request in the first cycle out of reset on both channels
@@ -2215,7 +2261,7 @@ module tb_utlb;
     resp_latency_min = 1;
     resp_latency_max = 30;
     l2_ready_rate = 70;
-    l2_latency_min = 3;
+    l2_latency_min = L2_ANSWER_MIN;
     l2_latency_max = 40;
     l2_stale_rate = 5;
     ctx_ready_rate = 60;
@@ -2390,7 +2436,7 @@ module tb_utlb;
     world_prefetch[0] = prefetch;
     world_prefetch[1] = prefetch;
     update_cfg();
-    l2_latency_min = 40;
+    l2_latency_min = L2_ANSWER_MIN;
     l2_latency_max = STREAM_L2_LATENCY_MAX;
     l2_outstanding_limit = STREAM_L2_WALKS;
   endtask
@@ -2570,24 +2616,30 @@ module tb_utlb;
   // from the apply installs.
   task automatic test_search_port();
     int l2_before;
-    l2_latency_min = 3;
-    l2_latency_max = 3;
+    l2_latency_min = L2_ANSWER_MIN;
+    l2_latency_max = L2_ANSWER_MIN;
     map_range(29'hA00, 2, perm_all);
     for (int k = 0; k < 2; k++) begin
       bit [VPN_WIDTH-1:0] vpn;
       int fill_cycle;
-      int key;
+      int handshake;
       vpn = 29'hA00 + VPN_WIDTH'(k);
+
+      // The L2 takes the request in a cycle fixed in advance
+      l2_ready_from = int'(cycle) + 1000;
       send(new_txn(1'b0, 4'd1, page_addr(vpn), SID_MAIN, 1'b1));
-      do @(posedge clk); while (fill_at.size() == 0);
-      void'(fill_at.first(key));
-      fill_cycle = key - k;
-      do @(negedge clk); while (int'(cycle) != fill_cycle);
+      while (!l2.req_valid) @(posedge clk);
+      handshake = int'(cycle) + 3;
+      l2_ready_from = handshake;
+      fill_cycle = handshake + L2_ANSWER_MIN - k;
+      wait_negedge(fill_cycle);
       inv.apply = 1'b1;
       inv.cmd   = '{op: CMD_INV_WORLD, world: 1'b0, vmid: '0, asid: '0, vpn: '0, sid: '0};
       @(negedge clk);
       inv.apply = 1'b0;
       wait_done();
+      if (l2_take_cycle.size() == 0 || l2_take_cycle[l2_take_cycle.size()-1] != handshake)
+        fail($sformatf("stimulus: page %h not taken by the L2 in cycle %0d", vpn, handshake));
 
       l2_before = count_l2();
       send(new_txn(1'b0, 4'd2, page_addr(vpn, 64), SID_MAIN, 1'b1));
@@ -2601,6 +2653,153 @@ module tb_utlb;
         fail($sformatf(
              "fill after the apply: %0d L2 requests on the next access, expected 0",
              count_l2() - l2_before
+             ));
+    end
+  endtask
+
+  // An invalidation of the page's world is applied in one cycle from just before the L2 takes
+  // the request to just after its fill, with the answer at the shortest delay and one later.
+  // An apply up to and including the fill cycle keeps the answer out of the micro-TLB. A read
+  // and a write that meet the page in its fill cycle take the answer unless the apply came
+  // before that cycle, and then they send requests of their own.
+  task automatic test_fill_window();
+    int pass;
+    int joins_before;
+    pass = 0;
+    joins_before = joins_in_fill_cycle;
+    stale_page_meets = 0;
+    for (int delay = L2_ANSWER_MIN; delay <= L2_ANSWER_MIN + 1; delay++) begin
+      for (int offset = -1; offset <= delay + 1; offset++) begin
+        for (int meet = 0; meet < 2; meet++) begin
+          bit [VPN_WIDTH-1:0] vpn;
+          int handshake;
+          int fill;
+          int requests;
+          int l2_before;
+          int expected;
+          int taken;
+          vpn = 29'h1C00 + VPN_WIDTH'(pass);
+          pass++;
+          map_range(vpn, 1, perm_all);
+          l2_latency_min = delay;
+          l2_latency_max = delay;
+
+          // Hold the L2 off, then let it take the request in a known cycle
+          l2_ready_from  = int'(cycle) + 1000;
+          send(new_txn(1'b0, 4'd1, page_addr(vpn), SID_MAIN, 1'b1));
+          while (!l2.req_valid) @(posedge clk);
+          handshake = int'(cycle) + 3;
+          fill = handshake + delay;
+          l2_ready_from = handshake;
+          if (meet != 0) begin
+            send(new_txn(1'b0, 4'd2, page_addr(vpn, 64), SID_MAIN, 1'b1, 8'd0, fill - 1));
+            send(new_txn(1'b1, 4'd3, page_addr(vpn, 128), SID_MAIN, 1'b1, 8'd0, fill - 1));
+          end
+          wait_negedge(handshake + offset);
+          inv.apply = 1'b1;
+          inv.cmd = '{
+              op: CMD_INV_S1_ADDR,
+              world: 1'b1,
+              vmid: 14'd5,
+              asid: 16'd7,
+              vpn: 29'h1F000,
+              sid: '0
+          };
+          @(negedge clk);
+          inv.apply = 1'b0;
+          wait_done();
+          taken = -1;
+          foreach (l2_log[i]) begin
+            if (taken < 0 && l2_log[i].addr[VA_WIDTH-1:PAGE_SHIFT] == vpn) taken = l2_take_cycle[i];
+          end
+          if (taken != handshake)
+            fail($sformatf(
+                 "stimulus: page %h taken by the L2 in cycle %0d, not %0d", vpn, taken, handshake));
+
+          // Requests of the apply cycle are stale themselves and share with no other request
+          requests = count_l2_vpn(vpn, 1'b0);
+          if (meet != 0) begin
+            if ((offset < delay - 1 && requests != 2) || (offset == delay - 1 && requests < 2) ||
+                (offset > delay && requests != 1)) begin
+              fail($sformatf(
+                   "answer in %0d, apply %0d after the handshake: %0d L2 requests for the page",
+                   delay,
+                   offset,
+                   requests
+                   ));
+            end
+          end
+
+          // The next access hits exactly when an answer was installed
+          if (meet == 0) expected = (offset <= delay) ? 1 : 0;
+          else if (offset == delay - 1) expected = 1;
+          else if (offset == delay) expected = -1;
+          else expected = 0;
+          l2_before = count_l2();
+          send(new_txn(1'b0, 4'd4, page_addr(vpn, 256), SID_MAIN, 1'b1));
+          wait_done();
+          if (expected >= 0 && count_l2() - l2_before != expected)
+            fail($sformatf(
+                 "answer in %0d, apply %0d after the handshake%s: next access made %0d L2 requests, expected %0d",
+                 delay,
+                 offset,
+                 (meet != 0) ? " with requests in the fill cycle" : "",
+                 count_l2() - l2_before,
+                 expected
+                 ));
+          if (meet != 0)
+            $display(
+                "  answer in %0d, apply %0d after the handshake: %0d L2 requests, next %0d",
+                delay,
+                offset,
+                requests,
+                count_l2() - l2_before
+            );
+        end
+      end
+    end
+    if (joins_in_fill_cycle == joins_before) fail("no request joined a page in its fill cycle");
+    if (stale_page_meets == 0) fail("no request met a marked page in its fill cycle");
+  endtask
+
+  // Misses that wait behind an older miss of their ID get their answer at the shortest delay
+  // long before they may issue. They keep it, issue in order and make no second request.
+  task automatic test_fill_behind_id();
+    txn_c older[2];
+    txn_c younger[2];
+    txn_c hit[2];
+    int start;
+    map_range(29'h1D00, 8, perm_all);
+    for (int w = 0; w < 2; w++) begin
+      send(new_txn(w[0], 4'd0, page_addr(29'h1D04 + w), SID_MAIN, 1'b1));
+      slow_vpn.push_back(29'h1D00 + w);
+    end
+    wait_done();
+    slow_latency = 40;
+    start = cycle + 4;
+    for (int w = 0; w < 2; w++) begin
+      older[w] = new_txn(w[0], 4'(5 + w), page_addr(29'h1D00 + w), SID_MAIN, 1'b1, 8'd1, start);
+      younger[w] =
+          new_txn(w[0], 4'(5 + w), page_addr(29'h1D02 + w), SID_MAIN, 1'b1, 8'd0, start + 1);
+      hit[w] =
+          new_txn(w[0], 4'(5 + w), page_addr(29'h1D04 + w, 64), SID_MAIN, 1'b1, 8'd0, start + 2);
+      send(older[w]);
+      send(younger[w]);
+      send(hit[w]);
+    end
+    wait_done();
+    for (int w = 0; w < 2; w++) begin
+      if (!(younger[w].down_cycle > older[w].down_cycle))
+        fail($sformatf("%s miss passed the older miss of its ID", w ? "write" : "read"));
+      if (!(hit[w].down_cycle > younger[w].down_cycle))
+        fail($sformatf("%s hit passed the older miss of its ID", w ? "write" : "read"));
+      if (count_l2_vpn(29'h1D02 + w, 1'b0) != 1)
+        fail($sformatf(
+             "%s miss answered while blocked made %0d L2 requests",
+             w ? "write" : "read",
+             count_l2_vpn(
+                 29'h1D02 + w, 1'b0
+             )
              ));
     end
   endtask
@@ -2643,6 +2842,8 @@ module tb_utlb;
           "w_lag_hits": test_w_lag_hits();
           "desc_other_stream": test_desc_other_stream();
           "search_port": test_search_port();
+          "fill_window": test_fill_window();
+          "fill_behind_id": test_fill_behind_id();
           "l2_request_order": test_l2_request_order();
           "prefetch_drain": test_prefetch_drain();
           default: fail("unknown test");
@@ -2706,6 +2907,8 @@ module tb_utlb;
         "w_lag_hits",
         "desc_other_stream",
         "search_port",
+        "fill_window",
+        "fill_behind_id",
         "l2_request_order",
         "prefetch_drain"
     };
