@@ -230,11 +230,11 @@ Invalidation applies                          Superpage  4 KiB  Second of a
                                               hit        hit    port's pair
 ============================================  =========  =====  ===========
 None                                          5          5      6
-One                                           APPLY_ONE
-Two, two cycles apart                         APPLY_TWO
-Every other cycle                             APPLY_OTHER
-Stream command in every cycle                 APPLY_STREAM
-World flush in every cycle, 200 cycles        APPLY_FLUSH
+One                                           5          5      6
+Two, two cycles apart                         5          5      6
+Every other cycle                             5          5      6
+Stream command in every cycle                 5          5      6
+World flush in every cycle, 200 cycles        5          5      6
 ============================================  =========  =====  ===========
 
 Two applies in consecutive cycles do occur at the top. A flush applies two
@@ -305,17 +305,14 @@ Total             133,979  107,000  13,877  Area 20,228 µm² before, 16,477 µm
                                             the eight macros (2,752 µm²) included
 ================  =======  =======  ======  ==========================================
 
-The clear queue of the superpage array (see the pipeline above) was
-synthesized with ``make synth SYNTH_TOP=kt_l2tlb`` and compared with a run of
-the same target on the RTL before it. kt_l2tlb_super grew from 26,795 to
-27,091 cells. The metadata, whose RTL did not change, came out 2,170 cells
-smaller in the second run, so the unit fell from 107,000 to 105,042 cells. The
-worst slack rose from +140.2 ps to +198.9 ps, in both runs at the output of
-the fill stale mark, and the worst path from flop to flop runs from the
-match-stage operation register into the context table in both, at +799.5 ps
-before and +775.4 ps after. ``search_free`` has a flop of its own for this.
-Derived from ``clear_turn``, which selects the compare operand of all 64
-entries, it started a path of 36 logic levels at +638.4 ps in an earlier run.
+The shorter pipeline with the clear comparators of the superpage array was
+synthesized with ``make synth SYNTH_TOP=kt_l2tlb`` against the budgets of the
+release before. The unit grew from 108,858 to 114,207 cells (kt_l2tlb_super
+from 27,209 to 31,316, kt_l2tlb_meta 64,778, kt_l2tlb_ctx 8,232 and the
+L2's own logic 9,873), with 13,597 flops. It meets 425 MHz with +447.3 ps at
+the fill's stale mark, +1,070.6 ps from the port request valids through the
+grant to the SRAM address, and +946.6 ps from flop to flop. The table above
+gives the figures of the area cut and is not rerun.
 
 The context table compares five contexts in every cycle (one per port and
 the install). In the same unit run kt_l2tlb_ctx has 8,345 cells and the

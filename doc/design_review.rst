@@ -11,7 +11,7 @@ caches added DR-29. A review of the closure work added DR-30 to DR-40, the share
 the micro-TLB added DR-41, and the budget, gate-level and seed runs that
 followed added DR-42 to DR-46. Verification of the closure work added DR-47
 to DR-52, and the runs toward the release that followed added DR-53 to
-DR-58. The table keeps each
+DR-59. The table keeps each
 failing case, its severity, the fix now in the design and the test or run
 that covers it. "Not covered yet" means that the part is not built in this
 release, and the case is in the test plan for that part.
@@ -682,3 +682,13 @@ release, and the case is in the test plan for that part.
      - ``make synth SYNTH_TOP=kt_ptw`` and ``SYNTH_TOP=kt_l2tlb``, ``tb_ptw``,
        ``tb_l2tlb`` at the full and gate-level sizes, proofs
        ``kt_l2tlb_arb`` and ``kt_l2tlb_super``
+   * - DR-59
+     - A read and a write miss on each of the four ports in the same cycle
+       are eight L2 lookups. The L2 takes one a cycle, so the last is valid
+       downstream after 12 cycles, 13 with an invalidation of another
+       context during the lookups, against the L2 hit budget of 8.
+     - medium
+     - None in this release. Four misses in one cycle meet the budget after
+       DR-57, and eight would need a second lookup a cycle. The case is
+       listed as a known issue.
+     - ``l2_hit_eight_misses`` (top, measured, listed)

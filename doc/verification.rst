@@ -342,6 +342,16 @@ local commands waiting, the ring model yields to its turns and the ring
 brings almost no arrivals, so the ring reaches its full rate only in the
 third flood, which fails unless the instance forwards a ring INV during it.
 
+``l2_hit_eight_misses`` runs the trial of ``l2_hit_four_ports`` with a read
+and a write miss on every port in one cycle, alone and with one invalidation
+of another context swept around it, and checks each of the eight against the
+budget of 8. ``l2_super_inv_four_ports`` keeps all four ports reading 2 MiB
+pages from the superpage array while software moves some of them and
+invalidates them with every superpage scope in turn, from the APB and from
+the ring, each followed by a sync. The reference model's sync tracker checks
+every read, and after each sync every moved page must translate to its new
+mapping on every port. Both tests are listed as known failures.
+
 ``inv_super_clear_pair`` makes two superpage clears run in the L2 in
 consecutive cycles.
 Secure reads of all four ports cycle over 36 2 MiB pages, more than a
@@ -478,15 +488,16 @@ rule changed.
      - abc pdr
      - unbounded
      - proved, 4 s
-   * - ``kt_l2tlb_super`` (kt_l2tlb_super)
-     - A superpage clear never shares a cycle with a search, the clear queue
-       never overflows, clears run in apply order with the command that was
-       applied, each one or two cycles after its apply, and a search may
-       enter exactly when no clear older than the current apply is left
-     - abc pdr
-     - unbounded
-     - proved, 23 s (``make formal FORMAL_JOBS="kt_l2tlb_arb
-       kt_l2tlb_super"``)
+   * - ``kt_l2tlb_super`` (kt_l2tlb_super at the gate-level size, two
+       entries)
+     - A clearing apply is followed by exactly one clear in the next cycle,
+       after it no valid entry is one that the command covers (given the
+       stale marks, assumed), an entry that no clear or install touches
+       keeps its valid bit, and the search hit equals a reference of the
+       search rule
+     - smtbmc bitwuzla, k-induction
+     - depth 3
+     - proved, 2 s
    * - ``kt_inv_queue`` (kt_inv with both bank queues and flush slots, 8
        entries each)
      - Each bank's commands leave once and in order, a world or all flush
@@ -904,7 +915,7 @@ the column names the test written for the case.
    * - ``c_super_hit_sram_read`` (kt_l2tlb)
      - A lookup hits a superpage entry while the SRAM read that started
        before the search runs.
-     - SUPER_SRAM_TEST of ``tb_l2tlb``
+     - ``superpage_sram_read`` of ``tb_l2tlb``
    * - ``c_demand_over_prefetch`` (kt_l2tlb)
      - A demand lookup is granted while a prefetch lookup waits.
      - ``round_robin`` of ``tb_l2tlb``

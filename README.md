@@ -82,16 +82,19 @@ the Debian packages it needs, ccache among them, and runs `make ci`. Its
 stages run side by side: the test build starts first, lint, elaboration and
 the proofs run beside it, and the mutants run at the lowest priority on
 copies that share a compiler cache. `make ci` prints the time of each stage,
-and `make test` the slowest runs. A clean run of `bash .ci/run` on this release's RTL, tests and
-lists, from a fresh clone with an empty HOME, took 20 minutes on a shared
-8-core machine, with a layout run beside it. Lint and elaboration were
-clean, 14 of 15 proofs proved with `kt_ring_link` failing only its listed
-properties, and the mutants gave 26 killed, 2 proved equivalent and 2
-waived. The tests gave 251 passed and 0 failed, with `raster_trace`'s stall
-figure and `l2_hit_four_ports` seed 48 failing as listed, and coverage
-passed. The stages took 685 s (tests), 1,213 s (mutants, beside the
-tests, which end the run), 104 s (proofs), 129 s (elaboration), 61 s
-(lint) and 7 s (coverage).
+and `make test` the slowest runs. A clean run of `bash .ci/run` from a fresh clone with an empty HOME,
+on this release's RTL and tests before the last list and format fixes, took
+28 minutes on a shared 8-core machine with a regression run beside it. Its
+lint stage failed only on the format of one proof harness, since fixed.
+Elaboration was clean, 14 of 15 proofs proved with `kt_ring_link` failing
+only its listed properties, and the mutants gave 26 killed, 2 proved
+equivalent and 2 waived. The tests gave 252 passed and 2 failed, the two
+being the new `l2_hit_eight_misses` and `l2_super_inv_four_ports`, which are
+now listed, with `raster_trace`'s stall figure failing as listed. Coverage
+passed. The stages took 975 s (tests), 1,629 s (mutants, beside the tests,
+which end the run), 195 s (proofs), 224 s (elaboration), 104 s (lint) and
+9 s (coverage). The `tb_utlb` bench at the shorter L2 answer joined after
+that run.
 
 ## Measured results
 
@@ -99,31 +102,32 @@ tests, which end the run), 104 s (proofs), 129 s (elaboration), 61 s
 |---|---|---|---|
 | Micro-TLB hit, cycles added to AR or AW | at most 2 | 2 | `make test` (dr15_hit_latency) |
 | Micro-TLB translations per cycle per port and direction | 1 | 1.00 | `make test` (dr15_hit_latency) |
-| L2 hit with no other L2 work ahead of it, cycles added | at most 8 | 6 | `make test` (dr12_l2_latency) |
-| L2 hit with one invalidation applying at any cycle of the lookup, cycles added | at most 8 | 6 | `make test` (l2_hit_under_inv) |
-| L2 hit with both command queues kept full, with the ring flooded as well, and with the ring flooded alone, on pages walked before the floods | at most 8 | 6, 6 and 6, every read hit | `make test` (l2_hit_under_inv) |
-| L2 hits of four ports that miss in the same cycle, cycles added, first to last | at most 8 | 6, 7, 8 and 9, missed (see known issues) | `make test` (l2_hit_four_ports) |
-| Last of four same-cycle L2 hits with one invalidation applying at any cycle of the lookups, with both queues full, with the ring flooded as well, and with the ring flooded alone | at most 8 | 10, 10, 10 and 10, missed (see known issues) | `make test` (l2_hit_four_ports) |
-| Second L2 hit of a port's AR and AW pair with one apply, with two applies two cycles apart, and with applies in every other cycle | at most 8 | 8, 8 and 8 | `make test TESTS=tb_l2tlb` (apply_hit_latency) |
+| L2 hit with no other L2 work ahead of it, cycles added | at most 8 | 5 | `make test` (dr12_l2_latency) |
+| L2 hit with one invalidation applying at any cycle of the lookup, cycles added | at most 8 | 5 | `make test` (l2_hit_under_inv) |
+| L2 hit with both command queues kept full, with the ring flooded as well, and with the ring flooded alone, on pages walked before the floods | at most 8 | 5, 5 and 5, every read hit | `make test` (l2_hit_under_inv) |
+| L2 hits of four ports that miss in the same cycle, cycles added, first to last | at most 8 | 5, 6, 7 and 8 | `make test` (l2_hit_four_ports) |
+| Last of four same-cycle L2 hits with one invalidation applying at any cycle of the lookups, with both queues full, with the ring flooded as well, and with the ring flooded alone | at most 8 | 8, 8, 8 and 8 | `make test` (l2_hit_four_ports) |
+| L2 hits of a read and a write miss on each of the four ports in one cycle (eight lookups), first to last, alone and with one invalidation of another context | at most 8 | 5 to 12 alone, 5 to 13 with one apply, missed (see known issues) | `make test` (l2_hit_eight_misses) |
+| Second L2 hit of a port's AR and AW pair with one apply, with two applies two cycles apart, and with applies in every other cycle | at most 8 | 6, 6 and 6 | `make test TESTS=tb_l2tlb` (apply_hit_latency) |
 | Wait of a local ring command under saturating neighbour traffic, in forwarded messages | at most 34 (ring protocol bound) | 9 at the top, 20 in the ring testbench over seeds 1001 to 1025 (2 `ring_out` handshakes against 2) | `make test` (ring_local_progress, tb_ring) |
 | PTE reads of a cold nested 4 KiB walk | 15 | 15 | `make test` (cold_nested_15) |
 | PTE reads with a stage-1 pointer hit and a stage-2 leaf hit | 1 | 1 | `make test` (pwc_hits) |
 | Extra wait of an error read burst under continuous interleaving | next beat boundary after 16 cycles | 16 cycles | `make test` (dr10_interleave) |
-| Micro-TLB hit rate, raster decode trace, whole frame | at least 97% | 99.97% | `make raster-frame` |
-| L2 SRAM enables per translation, raster decode trace, whole frame | at most 0.05 | 0.0006 bank enables (0.0020 macro enables) | `make raster-frame` |
-| Translation stall cycles, prefetch on, 250-cycle memory, raster decode trace, whole frame | at most 3% | 0.56% | `make raster-frame` |
+| Micro-TLB hit rate, raster decode trace, whole frame | at least 97% | 99.73% | `make raster-frame` |
+| L2 SRAM enables per translation, raster decode trace, whole frame | at most 0.05 | 0.0032 bank enables (0.0121 macro enables) | `make raster-frame` |
+| Translation stall cycles, prefetch on, 250-cycle memory, raster decode trace, whole frame | at most 3% | 0.99% | `make raster-frame` |
 | Micro-TLB hit rate, raster decode trace, CTU rows 3 to 5 | at least 97% | 99.84% | `make test` (raster_trace) |
 | L2 SRAM enables per translation, raster decode trace, CTU rows 3 to 5 | at most 0.05 | 0.0010 bank enables (0.0032 macro enables) | `make test` (raster_trace) |
 | Translation stall cycles, prefetch on, 250-cycle memory, CTU rows 3 to 5 | at most 3% | 5.84%, missed (see known issues) | `make test` (raster_trace) |
-| Raster trace, frame buffers on 4 KiB stage-1 pages: hit rate, SRAM bank (macro) enables, stalls | none | 32.99%, 0.453 (1.73), 81.7% | `make test` (raster_4k_s1) |
-| Raster trace, 4 KiB pages at both stages: hit rate, SRAM bank (macro) enables, stalls | none | 50.84%, 0.631 (2.41), 92.8% | `make test` (raster_4k_s2) |
+| Raster trace, frame buffers on 4 KiB stage-1 pages: hit rate, SRAM bank (macro) enables, stalls | none | 49.82%, 0.590 (2.28), 70.2% | `make test` (raster_4k_s1) |
+| Raster trace, 4 KiB pages at both stages: hit rate, SRAM bank (macro) enables, stalls | none | 51.66%, 0.826 (3.19), 92.7% | `make test` (raster_4k_s2) |
 | Four first translations of uncached streams on four ports, stages off, 250-cycle memory | within L + 32 cycles | 277 cycles, bound 283 (L = 251) | `make test` (desc_overlap) |
 | Secure-world flush with both queues full and ring traffic, normal entries kept | within 32 cycles | no secure entry used by the earliest probe, 2 cycles after the write, and no normal entry lost | `make test` (secure_flush_target, dr13_queued_flush, dr21_flush_stopped_ring) |
 | Clock on ASAP7, slow corner, before placement | 425 MHz | met, worst slack +311.9 ps (see Synthesis) | `make synth` |
 | Clock on ASAP7 after routing, slow and fast corner, setup and hold | 425 MHz, no negative slack | met in kt_regs, kt_power, kt_fault, kt_inv_node and kt_ptw at reduced sizes, worst slack +3.2 ps (setup, kt_power, WC), other units not yet laid out (see Layout) | `make pnr` |
-| Cells of the full-size design, with the way macros | none | 605,492 and 8 `fakeram7_128x64` | `make synth` |
-| Line, branch and cover-point coverage of the RTL | 90% of lines and branches, every cover point | lines 99.9% (1,579 of 1,581), branches 96.7% (4,814 of 4,978), cover points 134 of 134 in every instance | `make coverage` |
-| SymbiYosys proofs of the queues, drains, fault writer, Q-Channel, ring table, ring link and L2 superpage clear queue | pass | 14 of 15 harnesses proved, with the structural check of kt_power's one ring sample, the command queues also at the reduced size and the link at clock ratios up to 2 and up to 4; `kt_ring_link` proves data stability and at most one take, and fails its two listed handshake properties with free clock ratios (see known issues) | `make formal` |
+| Cells of the full-size design, with the way macros | none | 609,890 and 8 `fakeram7_128x64` | `make synth` |
+| Line, branch and cover-point coverage of the RTL | 90% of lines and branches, every cover point | lines 100.0% (1,568 of 1,568), branches 96.6% (4,755 of 4,920), cover points 134 of 134 in every instance | `make coverage` |
+| SymbiYosys proofs of the queues, drains, fault writer, Q-Channel, ring table, ring link and L2 superpage clears | pass | 14 of 15 harnesses proved, with the structural check of kt_power's one ring sample, the command queues also at the reduced size and the link at clock ratios up to 2 and up to 4; `kt_ring_link` proves data stability and at most one take, and fails its two listed handshake properties with free clock ratios (see known issues) | `make formal` |
 | Seed sweep of the ring tests, seeds 1001 to 1025 | every seed passes, 25 seeds per test | Every ring test (the ring and sync lines of the suite, the four ring clock tests, `ring_in_reset_null_ack`, `qch_stop_ring_traffic` and `reset_neighbour_links`) and `qch_random`, 25 seeds each in one run with `REGRESS_TESTS` set to them and `REGRESS_REDUCED=0`: 500 runs, 0 failed. The run before the ring model fix of DR-56 failed only `ring_clock_quarter` 1022, through that fault. The gate-level part of the same run passed 25 of 25 (`tb_l2tlb` cases and `gate_ctx_reuse`) | `make regress` |
 | Ring, link, turn and pipeline models | pass | pass, 7,640,144, 1,936, 4,290,761 and 65,422 states, in 103, 0, 52 and 67 s | `make model` |
 
@@ -190,7 +194,7 @@ now in `syn/constraints.sdc`, and passes its reset check:
 | Unit | Cells | Worst slack | Logic levels | Worst path | Flop to flop | Make target |
 |---|---|---|---|---|---|---|
 | kt_utlb | 98,396 | +137.0 ps | 30 | `ctx.desc_fill` to the write queue's request | +489.1 ps | `make synth SYNTH_TOP=kt_utlb` |
-| kt_l2tlb | 108,858 | +444.2 ps | 7 | `inv.cmd` through the fill's stale mark to `ports[2].fill` | +911.3 ps | `make synth SYNTH_TOP=kt_l2tlb` |
+| kt_l2tlb | 114,207 | +447.3 ps | 1 | `inv.apply` through the fill's stale mark to `ports[2].fill` | +946.6 ps | `make synth SYNTH_TOP=kt_l2tlb` |
 | kt_ptw with kt_pwc | 68,543 | +740.0 ps | 12 | `walk.req` through the attach compare to `walk.req_ready` | +1,188.2 ps | `make synth SYNTH_TOP=kt_ptw` |
 | kt_ctx | 24,342 | +412.5 ps | 4 | `inv.apply` to `ports[3].desc_fill` | +1,484.9 ps | `make synth SYNTH_TOP=kt_ctx` |
 | kt_inv with its ring node | 14,002 | +481.3 ps | 0 | the receiver's ack flop to `ring_in_ack` | +1,190.6 ps | `make synth SYNTH_TOP=kt_inv_node`, with `KT_EXTRA_FILES` naming `syn/kt_inv_node.sv` |
@@ -240,15 +244,21 @@ check passes with 89,117 flops, 78,164 of them without reset in 156 listed
 arrays, and 33 copies of read pointers and of kt_fault's `burst_world_q`
 proved.
 
-We ran `make synth SYNTH_THREADS=2` on this release's RTL. It gave 605,492
-cells (86,665 µm²) with the eight `fakeram7_128x64` way macros. The seven
+We ran `make synth SYNTH_THREADS=2` on this release's RTL. It gave 609,890
+cells (87,208 µm²) with the eight `fakeram7_128x64` way macros. The seven
 clock gates are `ICGx1_ASAP7_75t_R` cells, there is no other latch, and
 Yosys's check found no undriven, multiply driven or looped net. 425 MHz is
 met at the slow corner with a worst slack of +311.9 ps and no negative slack,
 with the `node_id` strap cut from timing and `rst_n` at the arrival of the
-interface's reset timing. The run took 62 minutes on a shared 8-core machine.
-Its netlist is the one that `make budgets` read for the budgets now in
-`syn/constraints.sdc`. The run was made with the reset check from before the
+interface's reset timing. The run took 101 minutes on a loaded 8-core machine,
+and its reset check passed. The budgets now in `syn/constraints.sdc` come
+from the netlist of the release before, whose L2 pipeline was one stage
+longer. `make budgets` on this run's netlist fitted all 315 groups (34 on the
+flat share), but we kept the older budgets, because only kt_l2tlb has been
+synthesized alone since, and against the older budgets. The unit rows below
+other than kt_l2tlb are from the release before, whose RTL of those units is
+unchanged. The per-unit rows of the full run below are from the release
+before as well. The run was made with the reset check from before the
 copy proofs, which failed on the 33 copies, and the present check was then run
 by hand on the same netlist and passed.
 
@@ -610,7 +620,11 @@ QACCEPTn, QDENY and QACTIVE.
 | `make synth-gate SYNTH_THREADS=2` | 265,006 cells (40,114.3 µm² with the eight macros) in 27 minutes, 7 `ICGx1_ASAP7_75t_R` cells and no other latch, 425 MHz met at the slow corner with +311.9 ps (`apb_psel` to `qactive`), worst flop-to-flop slack +940.1 ps. The reset check passes: 42,580 flops, 32,991 of them without reset in 156 listed arrays, and every flop without an RTL name proved to copy a FIFO read pointer or kt_fault's `burst_world_q` |
 | `make gatesim` on that netlist | pass from X: 2,398 cycles, 144 transactions, 466 table reads, the sync completed at cycle 1,639, no X on any control output. Compile 16 s, run 169 s |
 
-Both netlist runs were made on the final RTL of this release, with the L2's
+Both netlist runs were made on the RTL of the release before, whose L2
+pipeline was one stage longer. On this release's RTL `make synth-gate` gave
+267,092 cells, +311.9 ps and a passing reset check, and `make gatesim` on
+that netlist had not ended when this release was cut, so the gate-level test
+of this RTL is not run. The runs before had the L2's
 context lookups ahead of the grant and the walker's attach compare off the
 slot writes. The arrays that the RTL resets as packed words keep every reset
 in this netlist (the micro-TLB epoch and downstream counters and the L2 valid
@@ -752,13 +766,40 @@ Design
   cycles).
 - The L2 takes one lookup a cycle, so misses that reach it together wait
   for each other. Four same-cycle misses (one per port) meet the L2 hit
-  budget of 8 with 5, 6, 7 and 8 cycles. EIGHT_MISSES An L2 hit also waits
+  budget of 8 with 5, 6, 7 and 8 cycles. A read and a write miss on each
+  port in one cycle are eight lookups, valid downstream after 5 to 12 cycles
+  (13 for the last with one invalidation of another context applying), so
+  the writes miss the budget (`l2_hit_eight_misses`, listed in
+  `dv/tests/known_issues.list`). An L2 hit also waits
   one cycle for each install, invalidation read or prefetch that has waited
   the age limit and goes ahead of it, at most two in a row, which is
   reasoned from the pipeline and not measured at the top.
 - A superpage hit in a context that also holds 4 KiB entries enables one
   SRAM bank, because the SRAM read starts before the superpage compare to
-  keep the L2 hit at 5 cycles.
+  keep the L2 hit at 5 cycles. Over the whole raster frame the micro-TLB
+  hit rate fell from 99.97% to 99.73% and the stalls rose from 0.56% to
+  0.99% with the shorter L2 pipeline (`make raster-frame` on both), with the
+  same number of table reads (297 against 293). Both still meet their
+  targets. Over rows 0 to 7 the L2 answered 343 more micro-TLB misses than
+  before. The cause is not found: the port's handling of a fill two cycles
+  after its L2 request was read and tested in `tb_utlb` without a fault.
+- `l2_super_inv_four_ports` (four ports reading superpages while every
+  superpage scope invalidates them, from the APB and from the ring) fails
+  with an illegal message on `ring_out` reported by the ring model. The test
+  is new and the failure is not yet traced to the design or to the test's
+  use of the ring model. It is listed in `dv/tests/known_issues.list`.
+- `make regress` on this release's RTL ran 2,300 seeded runs with 4
+  failures: `rand_mixed` and `rand_mixed_gated` on seeds 1015 and 1017 each
+  lose one normal-world fault record of a stage-1 fault while OVERFLOW reads
+  clear (the client still gets SLVERR). Both seeds pass on the RTL with the
+  longer L2 pipeline. Our unconfirmed reading is a race between a
+  speculative prefetch walk that faults silently and a demand miss to the
+  same page that takes its answer, which the earlier L2 answer exposes. The
+  same run's reduced-size pass had 10 failures, mostly syncs that did not
+  complete (`ring_clock_triple`, `ring_clock_quarter`, `qch_random`,
+  `rand_inv_sync`, `reset_neighbour_links`, `l2_hit_four_ports`,
+  `l2_hit_under_inv`, `gated_test_enable`), which were not compared with the
+  release before at that size.
 - A node whose only waiting local message is a RESET or a message to send
   again gets no turn, so its wait has no bound under saturating traffic
   (design review DR-33). A reset neighbour's RESET also waits behind SYNCs
