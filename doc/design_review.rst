@@ -11,7 +11,7 @@ caches added DR-29. A review of the closure work added DR-30 to DR-40, the share
 the micro-TLB added DR-41, and the budget, gate-level and seed runs that
 followed added DR-42 to DR-46. Verification of the closure work added DR-47
 to DR-52, and the runs toward the release that followed added DR-53 to
-DR-58. The table keeps each
+DR-59. The table keeps each
 failing case, its severity, the fix now in the design and the test or run
 that covers it. "Not covered yet" means that the part is not built in this
 release, and the case is in the test plan for that part.
@@ -126,7 +126,8 @@ release, and the case is in the test plan for that part.
        and any conflict made it 9.
      - high
      - The L2 request leaves from the cycle-1 register and the answer goes
-       straight into the downstream register (valid in cycle 6).
+       straight into the downstream register. With the SRAM read started in
+       the arbitration cycle (DR-57) the request is valid in cycle 5.
      - ``dr12_l2_latency`` (top, measured)
    * - DR-13
      - Fifteen address invalidations queued ahead of a secure flush delay it
@@ -301,9 +302,9 @@ release, and the case is in the test plan for that part.
        command removes, and a sync could complete before the clear lands.
      - high
      - No walk step starts in an apply cycle. An L2 lookup may start in one,
-       is stale if it is of the command's world, and no search enters until
-       the superpage clear has run, one or two cycles after the apply
-       (DR-35). A lookup already in flight at the apply is marked stale by it, so its answer installs
+       is stale if it is of the command's world, and the superpage clear
+       runs on comparators of its own in the cycle after the apply, before
+       any later lookup searches (DR-35). A lookup already in flight at the apply is marked stale by it, so its answer installs
        nowhere, an install in the clear cycle is stale when the command
        covers it, and walk-cache installs in that cycle are dropped. A drain
        starts at the earliest one cycle after an apply and ends no sooner
@@ -377,16 +378,16 @@ release, and the case is in the test plan for that part.
        Two applies two cycles apart put the second of a port's AR and AW pair
        in cycle 9.
      - low
-     - The superpage array takes its clears from a two-entry queue, in the
-       first cycle without a search. A lookup or install may enter in the
-       apply cycle, and the next cycle goes to the clear. Commands that clear
-       nothing in the L2 hold nothing back. The second of a pair stays in
-       cycle 8 with one apply, two applies two cycles apart and applies in
-       every other cycle. Clearing commands in every cycle still hold lookups
-       back while they last (listed).
+     - The superpage array clears on a second comparator per entry, in the
+       cycle after the apply, so an apply holds back no lookup at any rate. A
+       lookup or install that enters in the apply cycle is searched before
+       the clear and is stale if of the command's world. (An earlier fix
+       queued the clears for the cycles without a search, which still cost a
+       cycle whenever lookups waited, see DR-57.)
      - ``apply_hit_latency`` of ``tb_l2tlb`` (fails on the old RTL),
-       ``l2_hit_under_inv`` (top), proof ``kt_l2tlb_super``, and the
-       checker's ``a_search_stale``, ``a_install_before_clear`` and
+       ``l2_hit_under_inv`` and ``l2_hit_four_ports`` (top), proof
+       ``kt_l2tlb_super``, and the checker's ``a_clear_complete``,
+       ``a_search_stale``, ``a_install_before_clear`` and
        ``a_flash_read_stale``
    * - DR-36
      - Yosys flattened kt_power, kt_inv and the micro-TLB glue into the top
@@ -653,8 +654,16 @@ release, and the case is in the test plan for that part.
        takes 10 cycles, one more, which matches the cycle that a superpage
        clear takes from the comparators.
      - medium
-     - None in this release. The case is listed as a known issue.
-     - ``l2_hit_four_ports`` (top, measured, listed)
+     - The L2 pipeline is one stage shorter. The SRAM read starts in the
+       arbitration cycle, ahead of the superpage compare, and the compare,
+       the way compare and the answer share the next cycle, so a hit alone
+       is valid downstream in cycle 5. A superpage hit of a context with SRAM
+       entries now enables one bank. Superpage clears run on comparators of
+       their own (DR-35). The four requests are valid after 5, 6, 7 and 8
+       cycles, with or without an invalidation during the lookups.
+     - ``l2_hit_four_ports`` (top, measured, fails on the old RTL),
+       ``apply_hit_latency`` of ``tb_l2tlb``, ``make synth
+       SYNTH_TOP=kt_l2tlb``
    * - DR-58
      - The round-robin picks of the walker and the prefetch age of the L2
        arbiter lengthened input paths of both units. With the port budgets
@@ -673,3 +682,13 @@ release, and the case is in the test plan for that part.
      - ``make synth SYNTH_TOP=kt_ptw`` and ``SYNTH_TOP=kt_l2tlb``, ``tb_ptw``,
        ``tb_l2tlb`` at the full and gate-level sizes, proofs
        ``kt_l2tlb_arb`` and ``kt_l2tlb_super``
+   * - DR-59
+     - A read and a write miss on each of the four ports in the same cycle
+       are eight L2 lookups. The L2 takes one a cycle, so the last is valid
+       downstream after 12 cycles, 13 with an invalidation of another
+       context during the lookups, against the L2 hit budget of 8.
+     - medium
+     - None in this release. Four misses in one cycle meet the budget after
+       DR-57, and eight would need a second lookup a cycle. The case is
+       listed as a known issue.
+     - ``l2_hit_eight_misses`` (top, measured, listed)

@@ -342,7 +342,18 @@ local commands waiting, the ring model yields to its turns and the ring
 brings almost no arrivals, so the ring reaches its full rate only in the
 third flood, which fails unless the instance forwards a ring INV during it.
 
-``inv_super_clear_pair`` makes two superpage clears wait in the L2 at once.
+``l2_hit_eight_misses`` runs the trial of ``l2_hit_four_ports`` with a read
+and a write miss on every port in one cycle, alone and with one invalidation
+of another context swept around it, and checks each of the eight against the
+budget of 8. ``l2_super_inv_four_ports`` keeps all four ports reading 2 MiB
+pages from the superpage array while software moves some of them and
+invalidates them with every superpage scope in turn, from the APB and from
+the ring, each followed by a sync. The reference model's sync tracker checks
+every read, and after each sync every moved page must translate to its new
+mapping on every port. Both tests are listed as known failures.
+
+``inv_super_clear_pair`` makes two superpage clears run in the L2 in
+consecutive cycles.
 Secure reads of all four ports cycle over 36 2 MiB pages, more than a
 micro-TLB holds, so they miss and hit the superpage array in nearly every
 cycle. Meanwhile the normal bank writes 40 ``INV_WORLD`` commands back to
@@ -352,8 +363,9 @@ change their tables. The secure ones are invalidated by ``INV_S1_ADDR``
 messages from another ring node and the normal ones by the flushes, and reads
 of them during the burst may use either mapping. After syncs of both banks,
 reads of the changed pages on every port must use the new tables. The test
-watches the L2 checker's clear queue (``u_l2tlb.u_sva.clear_count``) and
-fails unless it held two clears, repeating the burst up to four times.
+watches the L2 checker's ``clear_pair`` (``u_l2tlb.u_sva.clear_pair``, a
+clear running in the cycle of the next clearing apply) and fails unless it
+was seen, repeating the burst up to four times.
 
 The hardest units also have testbenches of their own in ``dv/unit``. Every
 testbench runs with its bound checkers (``rtl/sva``) on, from random initial
@@ -476,15 +488,16 @@ rule changed.
      - abc pdr
      - unbounded
      - proved, 4 s
-   * - ``kt_l2tlb_super`` (kt_l2tlb_super)
-     - A superpage clear never shares a cycle with a search, the clear queue
-       never overflows, clears run in apply order with the command that was
-       applied, each one or two cycles after its apply, and a search may
-       enter exactly when no clear older than the current apply is left
-     - abc pdr
-     - unbounded
-     - proved, 23 s (``make formal FORMAL_JOBS="kt_l2tlb_arb
-       kt_l2tlb_super"``)
+   * - ``kt_l2tlb_super`` (kt_l2tlb_super at the gate-level size, two
+       entries)
+     - A clearing apply is followed by exactly one clear in the next cycle,
+       after it no valid entry is one that the command covers (given the
+       stale marks, assumed), an entry that no clear or install touches
+       keeps its valid bit, and the search hit equals a reference of the
+       search rule
+     - smtbmc bitwuzla, k-induction
+     - depth 3
+     - proved, 2 s
    * - ``kt_inv_queue`` (kt_inv with both bank queues and flush slots, 8
        entries each)
      - Each bank's commands leave once and in order, a world or all flush
@@ -835,7 +848,7 @@ the directed cases play, so the ring node's points count twice in
 A missed cover point fails the stage unless it is listed in
 ``dv/tests/known_issues.list`` as ``cover`` followed by the checker, the point
 and the reason. The list names no cover point at present. An earlier release
-listed the L2 clear queue this way:
+listed a point of the L2 checker this way:
 
 .. code-block:: text
 
@@ -899,10 +912,10 @@ the column names the test written for the case.
        burst still open, once the interleaving has lasted 16
        cycles.
      - ``dr10_interleave`` of ``tb_utlb``
-   * - ``c_super_hit_sram_off`` (kt_l2tlb)
-     - A lookup hits a superpage entry and neither SRAM bank is
-       enabled.
-     - ``superpage_sram_off`` of ``tb_l2tlb``
+   * - ``c_super_hit_sram_read`` (kt_l2tlb)
+     - A lookup hits a superpage entry while the SRAM read that started
+       before the search runs.
+     - ``superpage_sram_read`` of ``tb_l2tlb``
    * - ``c_demand_over_prefetch`` (kt_l2tlb)
      - A demand lookup is granted while a prefetch lookup waits.
      - ``round_robin`` of ``tb_l2tlb``
@@ -918,12 +931,12 @@ the column names the test written for the case.
      - A prefetch lookup that has waited the age limit is granted over a
        waiting demand lookup.
      - ``prefetch_age`` of ``tb_l2tlb``
-   * - ``c_search_in_apply`` (kt_l2tlb)
-     - A lookup or install searches the superpage array while the clear of
-       the apply in its entry cycle still waits.
+   * - ``c_search_in_clear`` (kt_l2tlb)
+     - A lookup or install searches the superpage array in the cycle in
+       which the clear of the apply in its entry cycle runs.
      - ``apply_hit_latency``, ``random`` of ``tb_l2tlb``
-   * - ``c_clear_queue_full`` (kt_l2tlb)
-     - Two superpage clears wait, the older one taking its turn.
+   * - ``c_clear_pair`` (kt_l2tlb)
+     - A superpage clear runs in the cycle of the next clearing apply.
      - ``apply_hit_latency`` of ``tb_l2tlb``
    * - ``c_flash_read`` (kt_l2tlb)
      - A lookup that entered in the cycle of an apply reads its set while
@@ -977,9 +990,8 @@ the column names the test written for the case.
      - A descriptor read returns a set with V clear for its world.
      - ``ctx_not_permitted_cached`` of ``tb_ctx``
 
-Under ``tb_top``, ``c_clear_queue_full`` needs two clearing applies in
-consecutive cycles while a lookup holds the comparators, which
-``inv_super_clear_pair`` makes.
+Under ``tb_top``, ``c_clear_pair`` needs two clearing applies in
+consecutive cycles, which ``inv_super_clear_pair`` makes.
 
 The random runs of ``tb_ring`` hit the points of ``kt_inv_ring`` in the
 four-node ring, and the directed cases below hit them in ``u_single``. They
